@@ -1,0 +1,31 @@
+// Number formats shared by the datapath units.
+
+// Each module uses a subset of these constants.
+/* verilator lint_off UNUSEDPARAM */
+
+// DECODED ELEMENT
+// value = (-1)^sign * mag * 2^exp, with exp a two's-complement integer.
+// FP8 E4M3: mag = {e != 0, m[2:0]}, exp = max(e, 1) - 10.
+// INT8: mag = abs(x), exp = 0. BF16: mag = {e != 0, m[6:0]}, exp = max(e, 1) - 134.
+localparam DEC_MAG_W = 8;
+localparam DEC_EXP_W = 9;
+localparam DEC_W = 1 + DEC_EXP_W + DEC_MAG_W;
+localparam DEC_MAG_LSB = 0;
+localparam DEC_EXP_LSB = DEC_MAG_W;
+localparam DEC_SIGN_BIT = DEC_MAG_W + DEC_EXP_W;
+
+// FP32 CONSTANTS
+localparam [31:0] FP32_MAX_POS = 32'h7F7F_FFFF;
+localparam [31:0] FP32_MAX_NEG = 32'hFF7F_FFFF;
+localparam [31:0] FP32_ONE = 32'h3F80_0000;
+localparam [15:0] BF16_CANON_NAN = 16'h7FC0;
+
+// PIPELINE OF THE SHARED FP32 PIECES
+localparam FP32_MUL_LAT = 2;  // hh_fp32_mul
+localparam FP32_ADD_LAT = 2;  // hh_fp32_add
+
+// WEIGHT FIXED POINT
+localparam FIX_FRAC = 24;  // fraction bits of x and ln w
+localparam X_W = 34;  // x, two's complement
+localparam L_W = 32;  // ln w, two's complement Q8.24
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,123 @@
+// Packed records passed between units.
+// Include after hh_defs.vh, in a module that has the NUM_ROWS parameter.
+
+// Each module uses a subset of these constants.
+/* verilator lint_off UNUSEDPARAM */
+
+// JOB (hh_cmd to hh_seq)
+// A rejected job keeps only its tag and reject bit meaningful.
+// For decode and partition jobs J_QPOS holds len - 1 (0 when len is 0).
+localparam J_TAG_LSB = 0;
+localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
+localparam J_TYPE_LSB = J_REJECT_BIT + 1;
+localparam J_DTYPE_LSB = J_TYPE_LSB + JOB_TYPE_W;
+localparam J_SMODE_LSB = J_DTYPE_LSB + DTYPE_W;
+localparam J_HD_LSB = J_SMODE_LSB + SMODE_W;
+localparam J_PS_LSB = J_HD_LSB + HD_W;
+localparam J_GROUP_LSB = J_PS_LSB + PS_W;
+localparam J_TOKENS_LSB = J_GROUP_LSB + GROUP_W;
+localparam J_KVHEADS_LSB = J_TOKENS_LSB + TOKENS_W;
+localparam J_KVHEADS_W = 7;
+localparam J_KVFIRST_LSB = J_KVHEADS_LSB + J_KVHEADS_W;
+localparam J_LEN_LSB = J_KVFIRST_LSB + KVH_W;
+localparam J_QPOS_LSB = J_LEN_LSB + POS_W;
+localparam J_WINDOW_LSB = J_QPOS_LSB + POS_W;
+localparam J_PART_PAGES_LSB = J_WINDOW_LSB + POS_W;
+localparam J_PART_COUNT_LSB = J_PART_PAGES_LSB + PART_W;
+localparam J_PART_FIRST_LSB = J_PART_COUNT_LSB + PART_W;
+localparam J_SMSCALE_LSB = J_PART_FIRST_LSB + PART_W;
+localparam J_BT_ADDR_LSB = J_SMSCALE_LSB + FP32_W;
+localparam J_Q_ADDR_LSB = J_BT_ADDR_LSB + ADDR_W;
+localparam J_OUT_ADDR_LSB = J_Q_ADDR_LSB + ADDR_W;
+localparam J_AUX_ADDR_LSB = J_OUT_ADDR_LSB + ADDR_W;
+localparam JOB_W = J_AUX_ADDR_LSB + ADDR_W;
+
+// WALK REQUEST (hh_seq to hh_bt)
+// KIND_DATA walks pages W_PFIRST to W_PLAST for keys W_KFIRST to W_KLAST,
+// framed by START and END. W_EMPTY gives START and END with no page.
+// KIND_JOB_END asks for the job-end marker once the tag has no read outstanding.
+localparam W_KIND_LSB = 0;
+localparam W_TAG_LSB = W_KIND_LSB + KIND_W;
+localparam W_EMPTY_BIT = W_TAG_LSB + TAG_W;
+localparam W_PS_LSB = W_EMPTY_BIT + 1;
+localparam W_BT_ADDR_LSB = W_PS_LSB + PS_W;
+localparam W_PFIRST_LSB = W_BT_ADDR_LSB + ADDR_W;
+localparam W_PLAST_LSB = W_PFIRST_LSB + PIDX_W;
+localparam W_KFIRST_LSB = W_PLAST_LSB + PIDX_W;
+localparam W_KLAST_LSB = W_KFIRST_LSB + POS_W;
+localparam WALK_W = W_KLAST_LSB + POS_W;
+
+// CHECKED PAGE (hh_bt to hh_kvf)
+// A page entry names the tokens PG_TFIRST to PG_TLAST of the page, the first
+// of which is key position PG_KPOS. Markers carry only kind and tag.
+localparam TOFF_W = 6;  // token offset within a page
+localparam PG_KIND_LSB = 0;
+localparam PG_TAG_LSB = PG_KIND_LSB + KIND_W;
+localparam PG_PAGE_LSB = PG_TAG_LSB + TAG_W;
+localparam PG_TFIRST_LSB = PG_PAGE_LSB + PAGE_W;
+localparam PG_TLAST_LSB = PG_TFIRST_LSB + TOFF_W;
+localparam PG_KPOS_LSB = PG_TLAST_LSB + TOFF_W;
+localparam PAGE_ENTRY_W = PG_KPOS_LSB + POS_W;
+
+// ROW-GROUP PASS RECORD (hh_seq to every consumer)
+// One record per pass, which is one row group (one KV head) over one
+// partition. Row r of the pass reads queries at R_QADDR + r * d * 2 and
+// writes at R_OADDR + r * d * 2, or its partial state at
+// R_OADDR + r * PSREC_BYTES for a partition job. A merge pass reads the
+// state of partition p, row r at R_AUX + p * R_PSTRIDE + r * PSREC_BYTES.
+// R_AUX of a per-head-scale pass is the scale-table entry of its KV head.
+// Row r attends keys R_LO[r] to R_HI[r], both inclusive; lo > hi is empty.
+localparam R_TAG_LSB = 0;
+localparam R_TYPE_LSB = R_TAG_LSB + TAG_W;
+localparam R_DTYPE_LSB = R_TYPE_LSB + JOB_TYPE_W;
+localparam R_SMODE_LSB = R_DTYPE_LSB + DTYPE_W;
+localparam R_HD_LSB = R_SMODE_LSB + SMODE_W;
+localparam R_PS_LSB = R_HD_LSB + HD_W;
+localparam R_GROUP_LSB = R_PS_LSB + PS_W;
+localparam R_TOKENS_LSB = R_GROUP_LSB + GROUP_W;
+localparam R_KVH_LSB = R_TOKENS_LSB + TOKENS_W;  // absolute KV head
+localparam R_KVIDX_LSB = R_KVH_LSB + KVH_W;  // KV head index within the job
+localparam R_EMPTY_BIT = R_KVIDX_LSB + KVH_W;  // no key in the pass
+localparam R_LAST_BIT = R_EMPTY_BIT + 1;  // last pass of the job
+localparam R_ROWS_LSB = R_LAST_BIT + 1;  // active rows
+localparam R_LO_LSB = R_ROWS_LSB + NUM_ROWS;
+localparam R_HI_LSB = R_LO_LSB + NUM_ROWS * POS_W;
+localparam R_KFIRST_LSB = R_HI_LSB + NUM_ROWS * POS_W;
+localparam R_KLAST_LSB = R_KFIRST_LSB + POS_W;
+localparam R_PART_LSB = R_KLAST_LSB + POS_W;  // absolute partition index
+localparam R_NPART_LSB = R_PART_LSB + PART_W;  // partitions of a merge
+localparam R_SMSCALE_LSB = R_NPART_LSB + PART_W;
+localparam R_QADDR_LSB = R_SMSCALE_LSB + FP32_W;
+localparam R_OADDR_LSB = R_QADDR_LSB + ADDR_W;
+localparam R_AUX_LSB = R_OADDR_LSB + ADDR_W;
+localparam R_PSTRIDE_LSB = R_AUX_LSB + ADDR_W;
+localparam R_PSTRIDE_W = 32;
+localparam REC_W = R_PSTRIDE_LSB + R_PSTRIDE_W;
+
+// PARTIAL-STATE RECORD
+// One 32-byte header beat (s, ln w, flags) followed by d FP32 output words.
+localparam PSH_S_LSB = 0;
+localparam PSH_LNW_LSB = 32;
+localparam PSH_EMPTY_BIT = 64;
+localparam PSH_POISON_BIT = 65;
+
+// WEIGHT ITEM OPERATIONS (hh_wgt to hh_out), one per row
+localparam OP_W = 3;
+localparam [OP_W-1:0] OP_HOLD = 3'd0;  // no change, no arithmetic on V
+localparam [OP_W-1:0] OP_UPDATE = 3'd1;  // o[sub] = o[sub] * (1 - w) + v * (w * v_scale)
+localparam [OP_W-1:0] OP_TAKE = 3'd2;  // o[sub] = v * v_scale
+localparam [OP_W-1:0] OP_SCALE = 3'd3;  // o[sub_b] = o[sub_b] * w
+localparam [OP_W-1:0] OP_MERGE = 3'd4;  // o[sub] = o[sub] * (1 - w) + o[sub_b]
+localparam [OP_W-1:0] OP_COPY = 3'd5;  // o[sub] = o[sub_b]
+// On an END item the op field of a row carries its final flags instead.
+localparam FIN_EMPTY_BIT = 0;
+localparam FIN_POISON_BIT = 1;
+
+// STATE READ-OUT (hh_out to hh_mrg)
+localparam RD_LANES = 32;  // FP32 words per read-out beat
+
+// ROW AND SLICE INDICES
+localparam ROW_W = (NUM_ROWS > 4) ? 3 : ((NUM_ROWS > 2) ? 2 : 1);
+localparam SLICE_W = 3;  // read-out beat within a row, d / RD_LANES at most 8
+localparam QBEAT_W = 4;  // query beat within a row, d * 2 / 32 at most 16
+/* verilator lint_on UNUSEDPARAM */
