@@ -1,0 +1,57 @@
+# Hollyhock-ATTN build and test targets. Tool commands are in tools/tools.mk.
+
+include tools/tools.mk
+
+TOP := hh_top
+RTL_F := rtl/hh_top.f
+MACRO_MODELS := dv/models/fakeram7_64x256.v
+BUILD := build
+SEED ?= 1
+PYTHON ?= python3
+
+.PHONY: all ci lint lint-verilator lint-slang elab test model synth synth-unit clean
+
+all: ci
+
+ci: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(RTL_F) $(MACRO_MODELS)
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
+
+# ELABORATION
+# Latches, combinational loops, undriven and multiply driven nets are refused.
+elab:
+	$(ELAB_CMD) --top $(TOP) --ours $(MACRO_MODELS) -f $(RTL_F)
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" --build $(BUILD)/test
+
+# PROTOCOL MODEL (outside CI)
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
+
+# SYNTHESIS (outside CI)
+# make synth-unit UNIT=hh_wgt synthesizes one module at the slow corner and
+# prints its timing note; make synth does the whole engine.
+UNIT ?= hh_top
+synth-unit:
+	mkdir -p $(BUILD)/synth/$(UNIT)
+	$(SYNTH_CMD) --top $(UNIT) $(SYNTH_FLAGS) --sdc syn/unit.sdc \
+	  -f $(RTL_F) -o $(BUILD)/synth/$(UNIT)/netlist.v --stat $(BUILD)/synth/$(UNIT)/cells.txt \
+	  2>&1 | tee $(BUILD)/synth/$(UNIT)/synth.log
+
+synth:
+	mkdir -p $(BUILD)/synth/hh_top
+	$(SYNTH_CMD) --top hh_top $(SYNTH_FLAGS) --sdc syn/hh_top.sdc \
+	  -f $(RTL_F) -o $(BUILD)/synth/hh_top/netlist.v --stat $(BUILD)/synth/hh_top/cells.txt \
+	  2>&1 | tee $(BUILD)/synth/hh_top/synth.log
