@@ -1,0 +1,199 @@
+Architecture
+============
+
+Hollyhock-ATTN streams the paged key-value cache of one sequence past eight
+query rows and keeps, for every row, a FLASH-D state that needs no running
+maximum and no divider. One key enters the datapath per cycle at head
+dimension 128 with an FP8 or INT8 cache. The engine runs on one clock at
+333 MHz with one active-low asynchronous reset, released synchronously by
+``hh_rst_sync``.
+
+The top is ``hh_top`` with two parameters, ``NUM_ROWS`` (8) and ``DOT_WIDTH``
+(128). They exist so that layout can place reduced sizes. The shipped build
+is 8 by 128 and it is the only build that is simulated. Every other constant
+lives in the localparam include files in ``rtl/include``:
+
+============== ===========================================================
+file           contents
+============== ===========================================================
+hh_defs.vh     sizes, port widths, M-port client IDs, job types, codes,
+               error codes, stream item kinds, port guard modes
+hh_desc.vh     descriptor and completion-entry bit positions
+hh_regs.vh     register offsets and fields
+hh_stream.vh   packed records between units, weight operations, indices
+hh_arith.vh    decoded element format and arithmetic constants
+hh_pipe.vh     fixed datapath latencies and the V delay
+============== ===========================================================
+
+Units
+-----
+
+============ ==============================================================
+unit         job
+============ ==============================================================
+hh_cmd       registers, descriptor fetch and parse, completion ring, error
+             codes, interrupt, watchdog, job tags, abort vector, port modes
+hh_mport     M-port arbitration, fixed ID per client, R and B routed by ID
+hh_seq       jobs into passes, per-row key bounds, addresses, walk requests,
+             pass records
+hh_bt        block-table reads, pool bounds check, prefetch buffer of
+             checked pages
+hh_kvf       burst planning and issue on K and V, ID allocation, reorder
+             buffers, per-token scales, key assembly, entry gate, V delay
+hh_deq       query load, scale tables, element decode, scale products,
+             non-finite detection
+hh_score     query banks, dot-product array, score scaling, saturation,
+             masking
+hh_wgt       score differences, sigmoid and log-sigmoid units, exponential
+             tail, substream recurrence, skip path, substream merge control,
+             non-finite policy
+hh_out       output update array over the substream state, in-place
+             substream merge, state read-out
+hh_mrg       zero and NaN rows, partition merges, BF16 rounding, output and
+             partial-state writes, job-done reports
+============ ==============================================================
+
+Common modules sit in ``rtl/common``: ``hh_fifo``, ``hh_rst_sync``, the port
+guards ``hh_rd_guard`` and ``hh_wr_guard``, the RAM wrappers and the shared
+floating-point pieces.
+
+Jobs and passes
+---------------
+
+A job covers one sequence, one block of query tokens and one or more KV heads.
+With group size G a row group holds T tokens of G query heads, and row r is
+token r / G of head r mod G. ``hh_seq`` splits a job into passes. A pass is
+one row group (one KV head) over one partition. Decode and prefill jobs have
+one partition, so a pass per KV head. A partition job has one pass per KV head
+and partition, KV head outer. A merge job has one pass per KV head, and the
+pass carries no keys.
+
+For every pass ``hh_seq`` pushes one record (``hh_stream.vh``, fields
+``R_*``) into each consumer's FIFO and one walk request to ``hh_bt``. A job
+ends with a job-end walk request. A rejected job, or a job aborted before
+``hh_seq`` has split it, is only the job-end request, so no read is issued
+for it.
+
+Streams and markers
+-------------------
+
+Every stream from ``hh_bt`` onwards carries the markers START and END around
+each pass, and JOB_END after the last pass of a job, in order with its data.
+Markers flow for aborted jobs too, whose data items are dropped. Each unit
+passes a marker on in the same order and with the same latency as a data item.
+
+============================= ================ ========================= =============
+stream                        signals          unit of transfer          flow control
+============================= ================ ========================= =============
+jobs                          ``cmd_job*``     parsed job and tag        valid/ready
+walk requests                 ``seq_walk*``    pass page range           valid/ready
+pass records                  ``seq_*_rec*``   one pass                  FIFO, pop
+checked pages                 ``bt_page*``     page and token range      valid/ready
+keys                          ``kvf_k_*``      one K chunk, or a marker  valid only
+values                        ``kvf_v_*``      one V chunk               valid only
+decoded keys                  ``deq_k_*``      decoded chunk, scale      valid only
+decoded values                ``deq_v_*``      decoded chunk, scale      valid only
+query load                    ``deq_q_*``      one query beat            write only
+scores                        ``score_*``      8 scores, attend bits     valid only
+weights                       ``wgt_*``        8 row operations          valid only
+state read-out                ``out_rd_*``     32 FP32 words of one row  valid/ready
+job done                      ``mrg_done_*``   tag and status            valid/ready
+faults                        ``*_fault_*``    tag and code              pulse
+============================= ================ ========================= =============
+
+Entry gate
+----------
+
+The datapath from the entry gate in ``hh_kvf`` to ``hh_out`` has no
+backpressure. The gate lets a pass in when three conditions hold:
+
+- Every K and V beat of the next key is resident in the reorder buffers.
+- The pass's queries are loaded. ``hh_deq`` pulses ``deq_q_loaded`` once for
+  every pass record it has handled, in pass order, and the gate takes one
+  such credit at each START it emits.
+- ``hh_out`` holds no state of an earlier pass. After emitting an END the gate
+  emits nothing until ``hh_out`` pulses ``out_release`` for that pass, so at
+  most one pass is inside the datapath.
+
+Key timing
+----------
+
+A key of head dimension d is ``ceil(d / DOT_WIDTH)`` chunks. The key period
+is the larger of the chunk count and the beats per key on one port: 1 cycle
+at d = 64 or 128 with FP8 or INT8, 2 at d = 128 with BF16 and at d = 256 with
+FP8 or INT8, and 4 at d = 256 with BF16. The gate never emits keys closer than
+the period. Chunks of one key leave ``hh_kvf`` with ``kvf_k_chunk`` 0 then 1,
+and ``kvf_k_last`` marks the last. A chunk holds its elements in memory order,
+little-endian: BF16 element i in bits [16 i + 15 : 16 i], FP8 and INT8
+element i in bits [8 i + 7 : 8 i]. With 8-bit elements the upper half of the
+chunk is zero. At d = 64 the elements past 64 are zero and ``hh_score`` does
+not use them.
+
+The V chunks of a key leave ``hh_kvf`` on consecutive cycles starting exactly
+``V_DELAY`` cycles after the key's last K chunk. Every unit holds its own
+latency from ``hh_pipe.vh`` exactly, so the key's weight item reaches
+``hh_out`` in the same cycle as its first decoded V chunk. A second V chunk
+(d = 256) arrives one cycle later and uses the same weight item.
+
+The substream count S is 4 divided by the chunk count. Key i of a pass goes to
+substream i mod S, counted by ``hh_wgt`` from the pass's START.
+
+Query banks
+-----------
+
+``hh_score`` has two query banks. Pass n of the engine, counted from reset
+over all passes, uses bank n mod 2. ``hh_deq`` loads pass n into that bank
+through the ``deq_q_*`` write port (one 256-bit beat of BF16 queries of one
+row per write, with a non-finite flag for the beat) and pulses
+``deq_q_loaded`` when the whole pass is loaded. ``hh_score`` pulses
+``score_bank_free`` when it passes the END of a pass, and ``hh_deq`` may then
+reload that bank. Both banks are free after reset. A pass that has no key,
+that is a merge pass, or whose job is aborted loads nothing and still earns
+its credit.
+
+Weights and substream merge
+---------------------------
+
+For every key ``hh_wgt`` sends one weight item: per row an operation
+(``OP_*`` in ``hh_stream.vh``), w and 1 - w in FP32, and an attend bit that
+is set when the row is active and the key lies inside the row's bounds.
+``hh_out`` applies the operation to word ``wgt_sub`` of every lane of the row.
+
+At the END of a pass ``hh_wgt`` merges the substreams in place. It sends merge
+items (``OP_SCALE``, ``OP_MERGE`` and ``OP_COPY``, with ``wgt_sub`` the
+destination and ``wgt_sub_b`` the source) for the pairs (0, 1) into 0 and
+(2, 3) into 2, then (0, 2) into 0. An item that reads a word written by an
+earlier item follows it by at least ``OUT_OP_LAT`` cycles, which is also the
+loop budget of a substream's state in ``hh_out``. It then forwards the END item, whose per-row fields carry
+the row's final s (in ``wgt_w``), ln w (in ``wgt_omw``) and its empty and
+poison flags (in ``wgt_op``). ``hh_out`` records those, reads out word 0 of
+every row through ``out_rd_*``, 32 lanes per beat, rows in order, and pulses
+``out_release`` when the last beat is taken.
+
+``hh_out`` also poisons a row on its own when the V of a key that the row
+attends is non-finite, and ORs that into ``out_rd_poison``.
+
+M port
+------
+
+``hh_mport`` serves five clients with fixed IDs (``M_ID_*``): ``hh_cmd``
+(descriptors and completions), ``hh_bt``, ``hh_deq``, ``hh_mrg`` (partial
+states and outputs) and ``hh_kvf`` (per-token scales). A client reserves room
+for the whole burst before it raises ARVALID, so R beats are delivered
+without a ready. A writer raises AWVALID only with the whole burst's data at
+hand and keeps W to that burst until WLAST. Write responses are delivered
+without a ready. Each client uses one ID, so its own responses return in
+order.
+
+Errors and aborts
+-----------------
+
+A unit that sees a fault pulses its ``*_fault_*`` port with the job tag and
+code. ``hh_cmd`` keeps the first code of each job and sets the tag's bit in
+``cmd_abort`` until the job's completion entry is written. While the bit is
+set, ``hh_seq`` stops splitting the job, ``hh_bt`` ends its walk, every
+M-port client issues no further read of that job, ``hh_kvf`` issues no further
+burst of it and discards its returning beats, the gate drops its keys and
+``hh_mrg`` writes nothing more for it. Each unit holds the job's JOB_END until
+it has nothing of that job outstanding on any port. The tag is reused only
+after the completion is written.

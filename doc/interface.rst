@@ -1,0 +1,510 @@
+Interface specification
+=======================
+
+This note specifies what is seen at the ports and registers of ``hh_top``.
+It is complete enough to verify the engine from, together with the
+arithmetic specification, which defines every computed value bit-exactly.
+
+Software places descriptors in a ring in memory, advances the ring's head
+register, and reads one completion entry per descriptor from a second ring.
+The engine reads the descriptor, the sequence's block table, its queries and
+its key-value pages, and writes the outputs (or partial states) before it
+writes the completion entry.
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` (333 MHz). Every AXI port follows AXI4
+(AXI4-Lite for the register port). Signals that AXI4 makes optional and that
+are not listed (LOCK, CACHE, PROT, QOS, REGION, USER) are absent. The
+interconnect must treat them as their defaults.
+
+============================ ===== ========= ====================================
+port                         dir   width     use
+============================ ===== ========= ====================================
+``clk``                      in    1         clock
+``rst_n``                    in    1         asynchronous reset, active low
+``axl_aw*``, ``axl_w*``,     in/   32 data,  register port (subordinate)
+``axl_b*``, ``axl_ar*``,     out   12 addr
+``axl_r*``
+``irq``                      out   1         level interrupt
+``axk_ar*``, ``axk_r*``      out/  1024      K pages (manager, read only)
+                             in    data,
+                                   5 ID
+``axv_ar*``, ``axv_r*``      out/  1024      V pages (manager, read only)
+                             in    data,
+                                   5 ID
+``axm_aw*``, ``axm_w*``,     out/  256 data, descriptors, completions, block
+``axm_b*``, ``axm_ar*``,     in    3 ID      tables, queries, scales, outputs,
+``axm_r*``                                   partial states (manager)
+============================ ===== ========= ====================================
+
+Addresses are 48 bits. Every burst is INCR. K and V bursts have ARSIZE = 7
+(128 bytes) and M bursts ARSIZE = AWSIZE = 5 (32 bytes). No burst crosses a
+4 KB boundary, every burst is aligned to its beat size, and WSTRB is all ones.
+
+The engine uses these IDs and limits:
+
+====== ====================================== =================================
+port   IDs                                    outstanding
+====== ====================================== =================================
+K, V   0 to 31, each ID on one burst at a     32 bursts per port
+       time; R beats of different IDs may
+       interleave
+M      0 descriptors and completions,         any number per ID, in order per
+       1 block tables, 2 queries and scale    ID as AXI requires
+       tables, 3 partial states and outputs,
+       4 per-token scales
+====== ====================================== =================================
+
+The engine keeps RREADY high on the K and V ports except while its reorder
+buffer's write queue is full. It keeps RREADY and BREADY high on the M port.
+
+Clock and reset
+---------------
+
+``rst_n`` resets the whole engine, asynchronously. Its release is
+synchronized, so the engine leaves reset on the second rising edge of
+``clk`` after ``rst_n`` rises. While reset is asserted, and until that edge,
+no port accepts a transfer and no request is issued: every READY and VALID
+output is low.
+
+The engine can be reset alone while the interconnect and the memory keep
+running. Responses to requests issued before the reset can then arrive after
+it. For ``QUIET_CYCLES`` (4,096) cycles after leaving reset the engine holds
+RREADY and BREADY high on all three manager ports, accepts and drops every
+response, and issues no request. STATUS.QUIET is set during that interval.
+The register port is live from the first cycle after leaving reset, so a
+register access in that cycle completes normally.
+
+A write burst cut by reset cannot be finished by the engine. Software avoids
+it with CTRL.QUIESCE (see below) before a planned reset.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned offsets. Reads of unmapped
+offsets return zero and writes to them are ignored, both with response OKAY.
+WSTRB is ignored, so every write writes the whole register. A write to a
+read-only register is ignored with response OKAY. Registers marked "idle
+only" accept a write only while STATUS.IDLE is set and CTRL.ENABLE is clear.
+Otherwise the write is ignored and answered SLVERR.
+
+====== ================== ====== ============ ====================================
+offset name               access reset        description
+====== ================== ====== ============ ====================================
+0x000  ID                 RO     0x48484154   "HHAT"
+0x004  VERSION            RO     0x00010000   major 1, minor 0
+0x008  CTRL               RW     0            bit 0 ENABLE, bit 1 QUIESCE
+0x00C  STATUS             RO     see below    engine state
+0x010  IRQ_STATUS         W1C    0            interrupt causes
+0x014  IRQ_ENABLE         RW     0            interrupt enables, same bits
+0x020  DRING_BASE_LO      RW     0            descriptor ring base [31:0], idle only
+0x024  DRING_BASE_HI      RW     0            descriptor ring base [47:32], idle only
+0x028  DRING_SIZE         RW     0            log2 of ring entries, idle only
+0x02C  DRING_HEAD         RW     0            producer index [15:0]
+0x030  DRING_TAIL         RO     0            consumer index [15:0]
+0x040  CRING_BASE_LO      RW     0            completion ring base [31:0], idle only
+0x044  CRING_BASE_HI      RW     0            completion ring base [47:32], idle only
+0x048  CRING_SIZE         RW     0            log2 of ring entries, idle only
+0x04C  CRING_PROD         RO     0            producer index [15:0]
+0x050  CRING_CONS         RW     0            consumer index [15:0]
+0x060  KPOOL_BASE_LO      RW     0            K pool base [31:0], idle only
+0x064  KPOOL_BASE_HI      RW     0            K pool base [47:32], idle only
+0x068  VPOOL_BASE_LO      RW     0            V pool base [31:0], idle only
+0x06C  VPOOL_BASE_HI      RW     0            V pool base [47:32], idle only
+0x070  POOL_PAGES         RW     0            pages in each pool, idle only
+0x074  PAGE_STRIDE        RW     0            bytes from page to page, idle only
+0x078  KSCALE_BASE_LO     RW     0            K per-token scale array [31:0], idle only
+0x07C  KSCALE_BASE_HI     RW     0            K per-token scale array [47:32], idle only
+0x080  VSCALE_BASE_LO     RW     0            V per-token scale array [31:0], idle only
+0x084  VSCALE_BASE_HI     RW     0            V per-token scale array [47:32], idle only
+0x088  SCALE_STRIDE       RW     0            bytes from page to page in the scale
+                                              arrays, idle only
+0x090  WDOG_LIMIT         RW     0            watchdog limit in cycles, 0 is off,
+                                              idle only
+0x0A0  OUTST_K            RO     0            K bursts outstanding
+0x0A4  OUTST_V            RO     0            V bursts outstanding
+0x0A8  OUTST_M            RO     0            M reads [15:0] and writes [31:16]
+                                              outstanding
+0x0B0  CWERR_INDEX        RO     0            ring index of the last completion
+                                              write answered with an error
+0x0B4  CWERR_WORD0        RO     0            word 0 of that entry
+0x0B8  CWERR_WORD1        RO     0            word 1 of that entry
+0x0C0  JOBS_DONE          RO     0            completion entries written, wraps
+0x0C4  JOBS_FAILED        RO     0            entries written with the error bit
+====== ================== ====== ============ ====================================
+
+The upper bits of a HI register above bit 15 are zero and ignore writes. So do
+bits of DRING_HEAD and CRING_CONS above bit 15. The base registers must be
+aligned (descriptor ring 64 bytes, completion ring 32 bytes, pools and scale
+arrays 4 KB) and PAGE_STRIDE must be a multiple of 4 KB. SCALE_STRIDE must be a
+multiple of 32. Software that breaks these rules gets unspecified addresses,
+never a read outside the pool, because every read address is formed from
+these registers and the checks below.
+
+STATUS:
+
+===== ========== ============================================================
+bit   name       meaning
+===== ========== ============================================================
+0     IDLE       no job in flight and nothing outstanding on any port (reset 1)
+1     DRAINING   an aborted job waits for its outstanding responses
+2     QUIET      post-reset quiet interval (set on leaving reset)
+3     QUIESCED   CTRL.QUIESCE is set and IDLE has been reached
+10:8  JOBS       jobs in flight, 0 to 4
+===== ========== ============================================================
+
+IRQ_STATUS and IRQ_ENABLE:
+
+===== ========== ============================================================
+bit   name       set when
+===== ========== ============================================================
+0     CMPL       a completion entry is written
+1     JOB_ERR    a completion entry with its error bit is written
+2     CWERR      a completion write is answered SLVERR or DECERR
+3     IDLE       QUIESCED becomes set
+===== ========== ============================================================
+
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
+cause that is set in the same cycle as a write-one-to-clear of its bit stays
+set.
+
+Rings
+-----
+
+A ring of 2^n entries (n = DRING_SIZE or CRING_SIZE, 1 to 15) is addressed by
+free-running 16-bit indices. Index i lives in slot i mod 2^n. The descriptor
+ring holds HEAD - TAIL (mod 2^16) descriptors. Descriptor slot k is at
+DRING_BASE + 64 k. Completion slot k is at CRING_BASE + 32 k.
+
+- The engine fetches descriptors while CTRL.ENABLE is set and CTRL.QUIESCE is
+  clear, in index order, and advances DRING_TAIL as it takes each one. It may
+  read a descriptor at any time after HEAD passes it, so software must write
+  a descriptor before the HEAD write that covers it. A HEAD write while the
+  engine reads is safe. The engine reads at most 2^n descriptors past TAIL,
+  whatever HEAD holds.
+- The engine writes completion entries in descriptor order and advances
+  CRING_PROD after the entry's write response. It writes only while
+  CRING_PROD - CRING_CONS (mod 2^16) is less than 2^n, otherwise it waits. A
+  CRING_CONS write takes effect from the next cycle.
+- A completion entry is written only after every output and partial-state
+  write of its job has been acknowledged, so those writes are visible to a
+  reader that has seen the entry.
+- A ring size of zero stops fetching (descriptor ring) or completion writes
+  (completion ring).
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, little-endian, read as two 32-byte beats.
+
+====== ======= ============ ==================================================
+word   bits    field        meaning
+====== ======= ============ ==================================================
+0      3:0     OPCODE       1 decode, 2 prefill, 3 partition, 4 merge
+0      5:4     DTYPE        cache element type: 0 BF16, 1 FP8 E4M3, 2 INT8
+0      7:6     SCALE_MODE   0 none, 1 per KV head, 2 per token
+0      9:8     HEAD_DIM     0 d = 64, 1 d = 128, 2 d = 256
+0      11:10   PAGE_SIZE    0 16, 1 32, 2 64 tokens
+0      12      FENCE        start only after every earlier job has completed
+0      15:13   reserved     zero
+0      19:16   GROUP        G, query heads per KV head, 1 to 8
+0      23:20   TOKENS       T, query tokens, 1 to floor(8 / G)
+0      30:24   KV_HEADS     KV heads of the job, 1 to 64
+0      31      reserved     zero
+1      23:0    LENGTH       sequence length in tokens
+1      31:24   reserved     zero
+2      23:0    QPOS         position of the first query token (prefill)
+2      31:24   reserved     zero
+3      23:0    WINDOW       sliding window in tokens, 0 is none
+3      31:24   reserved     zero
+4      15:0    PART_PAGES   partition size in block-table entries
+4      31:16   PART_COUNT   partitions of this job
+5      15:0    PART_FIRST   first partition of this job
+5      31:16   USER_TAG     copied to the completion entry
+6      31:0    SM_SCALE     softmax scale, FP32
+7      5:0     KV_FIRST     absolute index of the job's first KV head
+7      31:6    reserved     zero
+8, 9   63:0    BT_ADDR      block table of the sequence
+10, 11 63:0    Q_ADDR       queries
+12, 13 63:0    OUT_ADDR     outputs, or partial states of a partition job
+14, 15 63:0    AUX_ADDR     per-head scale table, or partial states read by a
+                            merge job
+====== ======= ============ ==================================================
+
+The fields a job type uses:
+
+=========== ====================================================================
+job type    fields used
+=========== ====================================================================
+decode      all but QPOS and the partition fields, T = 1
+prefill     all but the partition fields
+partition   all but QPOS, T = 1
+merge       GROUP, TOKENS (T = 1), KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
+            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG. DTYPE, SCALE_MODE, PAGE_SIZE,
+            LENGTH, QPOS, WINDOW, PART_PAGES, SM_SCALE, KV_FIRST, Q_ADDR and
+            BT_ADDR are ignored and not checked.
+=========== ====================================================================
+
+AUX_ADDR of a decode, prefill or partition job is used only with SCALE_MODE 1.
+Otherwise it is ignored and not checked.
+
+A merge job is always fenced, because it reads what earlier jobs wrote.
+
+Parse checks
+------------
+
+Every descriptor is checked before any read is issued for it. A descriptor
+that fails a check is rejected: no read is issued for the job, nothing is
+written but its completion entry, and the entry carries code
+``DESC_MALFORMED`` with the sub-code of the first failing check in this
+order.
+
+==== =================== ========================================================
+sub  name                the descriptor is rejected when
+==== =================== ========================================================
+1    OPCODE              OPCODE is not 1 to 4
+2    DTYPE               DTYPE is 3
+3    SCALE_MODE          SCALE_MODE is 3, or BF16 with a mode other than 0, or
+                         FP8 or INT8 with mode 0
+4    HEAD_DIM            HEAD_DIM is 3
+5    PAGE_SIZE           PAGE_SIZE is 3
+6    GROUP               GROUP is 0 or above 8
+7    TOKENS              TOKENS is 0 or above floor(8 / GROUP), or not 1 for a
+                         decode, partition or merge job
+8    KV_HEADS            KV_HEADS is 0 or above 64, or KV_FIRST + KV_HEADS is
+                         above 64
+9    LENGTH              a prefill job has LENGTH 0
+10   POSITION            prefill: QPOS + TOKENS is above LENGTH; decode and
+                         partition: QPOS is not 0
+11   PARTITION           decode and prefill: any partition field is not 0;
+                         partition: PART_PAGES or PART_COUNT is 0; merge:
+                         PART_COUNT is 0; partition and merge: PART_FIRST +
+                         PART_COUNT is above 65,536
+12   ALIGN               BT_ADDR or AUX_ADDR is not a multiple of 32, Q_ADDR or
+                         OUT_ADDR is not a multiple of 512 (a partition job's
+                         OUT_ADDR: 32)
+13   ADDR_RANGE          a used address has a bit above 47 set
+14   SLICE_STRIDE        (KV_FIRST + KV_HEADS) x page size x d x element bytes
+                         is above PAGE_STRIDE
+15   SCALE_STRIDE        per-token scales: (KV_FIRST + KV_HEADS) x page size x 4
+                         is above SCALE_STRIDE
+16   RESERVED            a reserved bit is set
+==== =================== ========================================================
+
+Element bytes are 2 for BF16 and 1 for FP8 and INT8. Checks 14 and 15 do not
+apply to merge jobs. A check on an ignored field is skipped.
+
+Completion entry
+----------------
+
+One 32-byte entry per descriptor, in descriptor order.
+
+====== ======= ============ ==================================================
+word   bits    field        meaning
+====== ======= ============ ==================================================
+0      15:0    USER_TAG     from the descriptor (0 if it could not be read)
+0      16      ERROR        the job ended with an error code
+0      17      NONFINITE    at least one output row was poisoned
+0      23:18   reserved     zero
+0      31:24   CODE         error code, 0 when ERROR is clear
+1      7:0     SUBCODE      parse check, 0 unless CODE is DESC_MALFORMED
+1      15:8    reserved     zero
+1      31:16   DINDEX       descriptor ring index of the job
+2 to 7         reserved     zero
+====== ======= ============ ==================================================
+
+Error codes
+-----------
+
+==== ================ ==============================================================
+code name             cause
+==== ================ ==============================================================
+0x01 DESC_MALFORMED   a parse check failed
+0x02 DESC_READ        the descriptor read was answered SLVERR or DECERR
+0x03 BT_OUT_OF_POOL   a block-table entry the job needs is at or above POOL_PAGES
+0x04 BT_READ          a block-table read was answered with an error
+0x05 K_READ           a K page or K scale read was answered with an error
+0x06 V_READ           a V page or V scale read was answered with an error
+0x07 Q_READ           a query or scale-table read was answered with an error
+0x08 PS_READ          a merge job's partial-state read was answered with an error
+0x09 OUT_WRITE        an output or partial-state write was answered with an error
+0x0A WATCHDOG         the job ran past WDOG_LIMIT
+==== ================ ==============================================================
+
+A job keeps the first code it gets. When faults of one job are detected in the
+same cycle, the lowest code is kept.
+
+Memory layouts
+--------------
+
+Block table
+  An array of 32-bit page numbers at BT_ADDR. Entry i (page i of the sequence)
+  is at BT_ADDR + 4 i and holds the tokens i x PS to i x PS + PS - 1, where PS
+  is the page size. An entry at or above POOL_PAGES is out of the pool.
+
+K and V pages
+  The two pools share the page numbering. Page p of a pool starts at
+  POOL_BASE + p x PAGE_STRIDE. It holds one slice per KV head, and the slice of
+  absolute KV head h starts at h x SLICE bytes into the page, where
+  SLICE = PS x d x element bytes. Token t of the slice starts at t x d x
+  element bytes into it, elements in order, little-endian.
+
+Per-token scales
+  With SCALE_MODE 2 every token of every KV head has one FP32 K scale and one
+  FP32 V scale. The K scale of page p, KV head h, token t is at KSCALE_BASE +
+  p x SCALE_STRIDE + (h x PS + t) x 4, and the V scale likewise from
+  VSCALE_BASE. They are kept apart from the pages so that every page slice is a
+  power of two in size and is read in one burst of up to 4 KB.
+
+Per-head scales
+  With SCALE_MODE 1 the table at AUX_ADDR holds one pair per absolute KV head
+  h: the K scale (FP32) at AUX_ADDR + 8 h and the V scale at AUX_ADDR + 8 h + 4.
+
+Queries and outputs
+  BF16, d elements per row, in the order [KV head index k][token t][group
+  member g]. Index k counts from 0 at KV_FIRST. The query of token t, member g
+  of KV head index k is at Q_ADDR + ((k x T + t) x G + g) x 2 d, and its output
+  at OUT_ADDR with the same offset.
+
+Partial states
+  A partition job writes, and a merge job reads, one record per row. The record
+  is a 32-byte header followed by d FP32 output words, 32 + 4 d bytes in all.
+  The header holds s (FP32) in bits 31:0, ln w in bits 63:32 in the format of
+  the arithmetic specification, the empty flag in bit 64 and the poison flag in
+  bit 65, with every other bit zero. The record of absolute partition p, KV head
+  index k and row r (r = t x G + g, 0 to 7) is at BASE + ((p x KV_HEADS + k) x 8
+  + r) x (32 + 4 d), with BASE = OUT_ADDR for a partition job and AUX_ADDR for
+  a merge job. Only rows below T x G are written.
+
+Rows, positions and masks
+-------------------------
+
+A row group is the query rows of one KV head. With group size G and T tokens,
+row r (0 to 7) is active when r < T x G, and it is token t = r / G of query
+head g = r mod G. Inactive rows read and write nothing.
+
+A query sits at position p: p = LENGTH - 1 for decode and partition jobs, and
+p = QPOS + t for prefill. It attends keys lo to hi, both included, with
+lo = max(0, p - W + 1) when WINDOW W is not 0 (lo = 0 otherwise) and
+hi = min(p, LENGTH - 1). A row with lo > hi, or a job with LENGTH 0, has no
+key. Such a row writes zeros (all d elements 0x0000), or a partial state with
+the empty flag set.
+
+A partition job covers partitions PART_FIRST to PART_FIRST + PART_COUNT - 1.
+Partition q covers block-table entries q x PART_PAGES to (q + 1) x PART_PAGES -
+1, so its keys are those tokens within each row's own bounds. A partition
+holding none of a row's keys writes an empty state for the row. A merge job
+combines, for every active row of every KV head, partitions PART_FIRST to
+PART_FIRST + PART_COUNT - 1 in that order, by the merge of the arithmetic
+specification, and writes the BF16 output.
+
+Every page a job needs is read once per job. A page is needed when it holds a
+key of at least one active row of the pass that reads it. The engine reads no
+page or scale that no row needs. Block-table entries are read in aligned
+32-byte beats, once per pass, so an entry outside the pass's range is read when
+it shares a beat with one inside it. Such an entry is never checked or used.
+
+The queries of every active row are read for a pass that has at least one key.
+A pass with no key reads no query.
+
+Results
+-------
+
+The output of a row is its FP32 result rounded to BF16, to nearest even, with
+saturation to the largest finite value. The arithmetic specification defines
+the FP32 result.
+
+A non-finite element (NaN or infinity in BF16, NaN in FP8 E4M3) or a
+non-finite scale poisons rows as follows. A key is flagged when an element of
+its K or V or one of its scales is non-finite. A row's query is flagged when
+one of its elements is non-finite, and every row's query is flagged when
+SM_SCALE is non-finite. A row is poisoned when it attends a flagged key within
+its bounds, or when its own query is flagged and it attends at least one key. A poisoned row writes
+0x7FC0 in every element, or a partial state with the poison flag. The job
+completes normally and its completion entry has NONFINITE set. A partition
+job that writes a partial state with the poison flag sets NONFINITE too. A
+merge job poisons a row when any of its partial states for that row is
+poisoned and sets NONFINITE. The NONFINITE bit of a job that ends with an
+error code is not specified.
+
+Faults and aborts
+-----------------
+
+A fault of the table below ends the job that caused it, and nothing else.
+
+================== ==========================================================
+fault              outcome
+================== ==========================================================
+parse check        no read for the job, completion with DESC_MALFORMED
+descriptor read    completion with DESC_READ, USER_TAG 0
+block-table entry  no read is ever issued to the page or to any later page
+out of pool        of the job; completion with BT_OUT_OF_POOL
+read error         no further read for the job; completion with its code
+write error        no further write for the job; completion with OUT_WRITE
+watchdog           no further read or write for the job; completion with
+                   WATCHDOG
+================== ==========================================================
+
+After a fault the job's outputs are unspecified: some rows may have been
+written and others not. Reads and writes already issued are not cancelled. The
+engine waits for every response of the job before it writes the job's
+completion entry, and STATUS.DRAINING is set meanwhile. Jobs behind it keep
+running. A response that never arrives leaves the engine draining, with the
+outstanding counts in OUTST_K, OUTST_V and OUTST_M. Only reset recovers.
+
+A completion write answered SLVERR or DECERR does not stop the engine. Its
+ring index and first two words are latched in CWERR_INDEX, CWERR_WORD0 and
+CWERR_WORD1, IRQ_STATUS.CWERR is set, CRING_PROD still advances, and the next
+job goes on.
+
+Watchdog
+--------
+
+With WDOG_LIMIT = L above 0, a job is aborted with code WATCHDOG once it has
+been charged L cycles. A job is charged a cycle only while it is the oldest job
+without a completion entry and the completion ring has room, so a job that
+waits behind a long predecessor, on its fence, or on a full completion ring is
+not charged.
+
+Jobs in flight and fences
+-------------------------
+
+Up to four jobs are in flight between descriptor fetch and completion. Their
+reads may overlap. A job with FENCE set, and every merge job, issues its first
+read only after every earlier job's completion entry has been written.
+
+Where two jobs in flight write the same address, the order of those writes is
+not specified. Software that needs an order sets FENCE on the later job.
+
+Quiesce and enable
+------------------
+
+Clearing CTRL.ENABLE stops descriptor fetches. Jobs already fetched run to
+completion. Setting CTRL.QUIESCE also stops fetches; once no job is in flight
+and nothing is outstanding on any port, STATUS.QUIESCED and IRQ_STATUS.IDLE
+are set. Clearing QUIESCE resumes fetching if ENABLE is set.
+
+Requests that meet
+------------------
+
+================================ =============================================
+case                             outcome
+================================ =============================================
+HEAD written while the engine    safe; the engine sees the old or the new value
+reads descriptors                and fetches up to it
+completion ring full             the engine waits; the watchdog does not count
+CONS written while the engine    the write takes effect the next cycle; the
+writes an entry                  entry in progress is not affected
+two jobs write one address       order not specified, unless the later job is
+                                 fenced
+merge job reads partial states   it is fenced, so every earlier job's writes
+                                 are acknowledged before its first read
+register write to an idle-only   ignored, SLVERR
+register while not idle
+AXI-Lite read and write in one   both complete; the read returns the value
+cycle to the same register       before the write
+access in the first cycle after  completes normally
+reset
+================================ =============================================
