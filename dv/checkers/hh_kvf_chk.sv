@@ -1,0 +1,280 @@
+// Assertions bound into hh_kvf: AXI read rules, reorder-buffer ownership, gate and V timing.
+module hh_kvf_chk #(
+    parameter DOT_WIDTH = 128
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] cmd_abort,
+    input logic         kvf_k_arvalid,
+    input logic         kg_arready,
+    input logic [ 47:0] kvf_k_araddr,
+    input logic [  4:0] kvf_k_arid,
+    input logic [  7:0] kvf_k_arlen,
+    input logic         kg_rvalid,
+    input logic         kvf_k_rready,
+    input logic [  4:0] kg_rid,
+    input logic         kg_rlast,
+    input logic         kvf_v_arvalid,
+    input logic         vg_arready,
+    input logic [ 47:0] kvf_v_araddr,
+    input logic [  4:0] kvf_v_arid,
+    input logic [  7:0] kvf_v_arlen,
+    input logic         vg_rvalid,
+    input logic         kvf_v_rready,
+    input logic [  4:0] vg_rid,
+    input logic         vg_rlast,
+    input logic         kvf_m_arvalid,
+    input logic         mp_kvf_arready,
+    input logic [ 47:0] kvf_m_araddr,
+    input logic [  7:0] kvf_m_arlen,
+    input logic         mp_kvf_rvalid,
+    input logic         deq_q_loaded,
+    input logic         out_release,
+    input logic         kvf_k_valid,
+    input logic [  1:0] kvf_k_kind,
+    input logic [  1:0] kvf_k_tag,
+    input logic         kvf_k_chunk,
+    input logic         kvf_k_last,
+    input logic         kvf_v_valid,
+    input logic         kvf_v_chunk,
+    input logic         kvf_fault_valid,
+    input logic [  7:0] kvf_fault_code,
+    input logic [  5:0] kvf_outst_k,
+    input logic [  5:0] kvf_outst_v,
+    input logic         item_push,
+    input logic         item_room,
+    input logic         kburst_push,
+    input logic         kburst_room,
+    input logic         vburst_push,
+    input logic         vburst_room,
+    input logic         sreq_push,
+    input logic         sreq_room,
+    input logic         job_end_valid,
+    input logic [  1:0] job_end_tag,
+    input logic [ 23:0] k_outst_tag,
+    input logic [ 23:0] v_outst_tag,
+    input logic [ 27:0] s_outst_tag,
+    input logic         cmd_read,
+    input logic         cmd_clear,
+    input logic [  8:0] cmd_addr,
+    input logic [511:0] k_resident,
+    input logic         vcmd_read,
+    input logic         vcmd_clear,
+    input logic [  8:0] vcmd_addr,
+    input logic         two_chunks
+);
+
+  localparam int V_DELAY = 24;
+  localparam logic [1:0] KIND_DATA = 2'd0;
+  localparam logic [1:0] KIND_START = 2'd1;
+  localparam logic [1:0] KIND_END = 2'd2;
+  localparam logic [1:0] KIND_JOB_END = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // AR CHANNELS HOLD UNTIL ACCEPTED
+  a_k_ar_stable :
+  assert property (kvf_k_arvalid && !kg_arready |=> kvf_k_arvalid && $stable(
+      kvf_k_araddr
+  ) && $stable(
+      kvf_k_arid
+  ) && $stable(
+      kvf_k_arlen
+  ));
+  a_v_ar_stable :
+  assert property (kvf_v_arvalid && !vg_arready |=> kvf_v_arvalid && $stable(
+      kvf_v_araddr
+  ) && $stable(
+      kvf_v_arid
+  ) && $stable(
+      kvf_v_arlen
+  ));
+  a_m_ar_stable :
+  assert property (kvf_m_arvalid && !mp_kvf_arready |=> kvf_m_arvalid && $stable(
+      kvf_m_araddr
+  ) && $stable(
+      kvf_m_arlen
+  ));
+
+  // BURST SHAPE: BEAT ALIGNED, NEVER ACROSS 4 KB
+  function automatic bit inside_4k(logic [47:0] addr, logic [7:0] len, int beat_bytes);
+    return ({20'd0, addr[11:0]} + (len + 1) * beat_bytes) <= 4096;
+  endfunction
+
+  a_k_ar_shape :
+  assert property (kvf_k_arvalid |-> kvf_k_araddr[6:0] == 0 && kvf_k_arlen < 32 && inside_4k(
+      kvf_k_araddr, kvf_k_arlen, 128
+  ));
+  a_v_ar_shape :
+  assert property (kvf_v_arvalid |-> kvf_v_araddr[6:0] == 0 && kvf_v_arlen < 32 && inside_4k(
+      kvf_v_araddr, kvf_v_arlen, 128
+  ));
+  a_m_ar_shape :
+  assert property (kvf_m_arvalid |-> kvf_m_araddr[4:0] == 0 && kvf_m_arlen < 8 && inside_4k(
+      kvf_m_araddr, kvf_m_arlen, 32
+  ));
+
+  // IDS: ONE BURST PER ID AT A TIME, RETURNS ONLY ON OUTSTANDING IDS
+  logic [31:0] k_busy_q;
+  logic [31:0] v_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_busy_q <= '0;
+      v_busy_q <= '0;
+    end else begin
+      if (kvf_k_arvalid && kg_arready) k_busy_q[kvf_k_arid] <= 1'b1;
+      if (kg_rvalid && kvf_k_rready && kg_rlast) k_busy_q[kg_rid] <= 1'b0;
+      if (kvf_v_arvalid && vg_arready) v_busy_q[kvf_v_arid] <= 1'b1;
+      if (vg_rvalid && kvf_v_rready && vg_rlast) v_busy_q[vg_rid] <= 1'b0;
+    end
+  end
+
+  a_k_id_free :
+  assert property (kvf_k_arvalid && kg_arready |-> !k_busy_q[kvf_k_arid]);
+  a_v_id_free :
+  assert property (kvf_v_arvalid && vg_arready |-> !v_busy_q[kvf_v_arid]);
+  a_k_r_known :
+  assert property (kg_rvalid && kvf_k_rready |-> k_busy_q[kg_rid]);
+  a_v_r_known :
+  assert property (vg_rvalid && kvf_v_rready |-> v_busy_q[vg_rid]);
+  a_k_outst :
+  assert property (kvf_outst_k == $countones(k_busy_q));
+  a_v_outst :
+  assert property (kvf_outst_v == $countones(v_busy_q));
+
+  // RREADY DROPS ONLY WHEN THE WRITE QUEUE CANNOT TAKE ANOTHER BEAT
+  a_k_rready :
+  assert property (!kvf_k_rready |-> u_kport.wq_free <= 3'(u_kport.in_valid_q));
+  a_v_rready :
+  assert property (!kvf_v_rready |-> u_vport.wq_free <= 3'(u_vport.in_valid_q));
+
+  // REORDER BUFFER OWNERSHIP
+  a_k_park :
+  assert property (u_kport.park |-> u_kport.park_found);
+  a_v_park :
+  assert property (u_vport.park |-> u_vport.park_found);
+  a_k_bank :
+  assert property (u_kport.wr_valid && u_kport.rd_en |-> u_kport.wr_bank != u_kport.rd_bank);
+  a_v_bank :
+  assert property (u_vport.wr_valid && u_vport.rd_en |-> u_vport.wr_bank != u_vport.rd_bank);
+  a_k_no_overwrite :
+  assert property (u_kport.wr_valid |-> !u_kport.resident_q[u_kport.wr_addr]);
+  a_v_no_overwrite :
+  assert property (u_vport.wr_valid |-> !u_vport.resident_q[u_vport.wr_addr]);
+  a_k_read_resident :
+  assert property (cmd_read || cmd_clear |-> k_resident[cmd_addr]);
+  a_v_read_resident :
+  assert property (vcmd_read || vcmd_clear |-> u_vport.resident_q[vcmd_addr]);
+  a_rob_used :
+  assert property (u_plan.rob_used_q <= 512);
+  a_sring_used :
+  assert property (u_plan.sring_used_k_q <= 64 && u_plan.sring_used_v_q <= 64);
+
+  // QUEUES
+  a_item_room :
+  assert property (item_push |-> item_room);
+  a_kburst_room :
+  assert property (kburst_push |-> kburst_room);
+  a_vburst_room :
+  assert property (vburst_push |-> vburst_room);
+  a_sreq_room :
+  assert property (sreq_push |-> sreq_room);
+  a_route_head :
+  assert property (mp_kvf_rvalid |-> u_scale.route_valid);
+
+  // JOB END ONLY WITH NOTHING OUTSTANDING
+  a_job_end_quiet :
+  assert property (job_end_valid |-> k_outst_tag[job_end_tag*6+:6] == 0
+      && v_outst_tag[job_end_tag*6+:6] == 0 && s_outst_tag[job_end_tag*7+:7] == 0);
+
+  // ENTRY GATE: A CREDIT PER START, ONE PASS IN THE DATAPATH
+  int credits_q;
+  bit waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_q <= 0;
+      waiting_q <= 1'b0;
+    end else begin
+      credits_q <= credits_q + int'(deq_q_loaded) - int'(kvf_k_valid && kvf_k_kind == KIND_START);
+      if (kvf_k_valid && kvf_k_kind == KIND_END) waiting_q <= 1'b1;
+      else if (out_release) waiting_q <= 1'b0;
+    end
+  end
+
+  a_start_credit :
+  assert property (kvf_k_valid && kvf_k_kind == KIND_START |-> credits_q > 0);
+  a_credit_range :
+  assert property (deq_q_loaded |-> u_gate.credit_q != 3'd7);
+  a_release :
+  assert property (waiting_q |-> !kvf_k_valid);
+
+  // KEY PERIOD
+  // Keys leave no closer than the beats per key on one port.
+  int since_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_key_q <= 8;
+    end else if (kvf_k_valid && kvf_k_kind == KIND_DATA && !kvf_k_chunk) begin
+      since_key_q <= 1;
+    end else if (since_key_q < 8) begin
+      since_key_q <= since_key_q + 1;
+    end
+  end
+
+  a_key_period :
+  assert property (kvf_k_valid && kvf_k_kind == KIND_DATA && !kvf_k_chunk
+      |-> since_key_q > int'(u_gate.beats_m1));
+
+  // CHUNK ORDER
+  a_chunk_order :
+  assert property (kvf_k_valid && kvf_k_kind == KIND_DATA && kvf_k_chunk |-> kvf_k_last);
+
+  // V TIMING
+  // The first V chunk of a key leaves exactly V_DELAY cycles after its last K
+  // chunk, and a second one on the next cycle. No V chunk leaves otherwise.
+  logic [V_DELAY:0] v0_due_q;
+  logic [V_DELAY+1:0] v1_due_q;
+  wire k_key_last = kvf_k_valid && kvf_k_kind == KIND_DATA && kvf_k_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v0_due_q <= '0;
+      v1_due_q <= '0;
+    end else begin
+      v0_due_q <= {v0_due_q[V_DELAY-1:0], k_key_last};
+      v1_due_q <= {v1_due_q[V_DELAY:0], k_key_last && two_chunks};
+    end
+  end
+
+  // The V delay depends on the pass layout, which may change only with no V in flight.
+  a_v_layout :
+  assert property (two_chunks != $past(two_chunks) |-> v0_due_q == '0 && v1_due_q == '0);
+  a_v_due :
+  assert property (kvf_v_valid == (v0_due_q[V_DELAY-1] || v1_due_q[V_DELAY]));
+  a_v_chunk :
+  assert property (kvf_v_valid |-> kvf_v_chunk == v1_due_q[V_DELAY]);
+
+  // FAULT CODES
+  a_fault_code :
+  assert property (kvf_fault_valid |-> kvf_fault_code == 8'h05 || kvf_fault_code == 8'h06);
+
+  // COVER
+  c_k_collision :
+  cover property (u_kport.in_valid_q && u_kport.in_blocked);
+  c_k_park :
+  cover property (u_kport.park);
+  c_k_rready_low :
+  cover property (kg_rvalid && !kvf_k_rready);
+  c_k_32_outstanding :
+  cover property (kvf_outst_k == 32);
+  c_abort_outstanding :
+  cover property (|cmd_abort && kvf_outst_k != 0);
+
+endmodule
+
+bind hh_kvf hh_kvf_chk #(.DOT_WIDTH(DOT_WIDTH)) u_chk (.*);

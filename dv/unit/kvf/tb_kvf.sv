@@ -1,0 +1,1285 @@
+// Unit testbench of hh_kvf: page stream in, AXI memories with reordering, keys checked out.
+`timescale 1ns / 1ps
+
+module tb;
+
+  localparam int NUM_ROWS = 8;
+  localparam int DOT_WIDTH = 128;
+  localparam int CHUNK_W = DOT_WIDTH * 16;
+  localparam int V_DELAY = 24;
+
+  // FIELD POSITIONS (hh_stream.vh)
+  localparam int KIND_DATA = 0;
+  localparam int KIND_START = 1;
+  localparam int KIND_END = 2;
+  localparam int KIND_JOB_END = 3;
+  localparam int PG_KIND_LSB = 0;
+  localparam int PG_TAG_LSB = 2;
+  localparam int PG_PAGE_LSB = 4;
+  localparam int PG_TFIRST_LSB = 36;
+  localparam int PG_TLAST_LSB = 42;
+  localparam int PG_KPOS_LSB = 48;
+  localparam int PAGE_ENTRY_W = 72;
+  localparam int R_TAG_LSB = 0;
+  localparam int R_DTYPE_LSB = 5;
+  localparam int R_SMODE_LSB = 7;
+  localparam int R_HD_LSB = 9;
+  localparam int R_PS_LSB = 11;
+  localparam int R_KVH_LSB = 21;
+  localparam int REC_W = 715;
+
+  // CACHE LAYOUT CODES
+  localparam int DTYPE_BF16 = 0;
+  localparam int DTYPE_FP8 = 1;
+  localparam int DTYPE_INT8 = 2;
+  localparam int SMODE_NONE = 0;
+  localparam int SMODE_HEAD = 1;
+  localparam int SMODE_TOKEN = 2;
+
+  // MEMORY MAP
+  localparam longint unsigned KPOOL_BASE = 48'h0010_0000_0000;
+  localparam longint unsigned VPOOL_BASE = 48'h0020_0000_0000;
+  localparam longint unsigned KSCALE_BASE = 48'h0030_0000_0000;
+  localparam longint unsigned VSCALE_BASE = 48'h0031_0000_0000;
+  localparam longint unsigned PAGE_STRIDE = 64'h4_0000;  // 256 KB
+  localparam longint unsigned SCALE_STRIDE = 64'h1060;  // not a 4 KB multiple on purpose
+  localparam int POOL_PAGES = 2048;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = !clk;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic [3:0] cmd_abort;
+  logic seq_kvf_rec_valid;
+  logic kvf_rec_pop;
+  logic [REC_W-1:0] seq_kvf_rec;
+  logic bt_page_valid;
+  logic kvf_page_ready;
+  logic [PAGE_ENTRY_W-1:0] bt_page;
+  logic kvf_k_arvalid, kg_arready, kg_rvalid, kvf_k_rready, kg_rlast;
+  logic [47:0] kvf_k_araddr;
+  logic [4:0] kvf_k_arid, kg_rid;
+  logic [7:0] kvf_k_arlen;
+  logic [1023:0] kg_rdata;
+  logic [1:0] kg_rresp;
+  logic kvf_v_arvalid, vg_arready, vg_rvalid, kvf_v_rready, vg_rlast;
+  logic [47:0] kvf_v_araddr;
+  logic [4:0] kvf_v_arid, vg_rid;
+  logic [7:0] kvf_v_arlen;
+  logic [1023:0] vg_rdata;
+  logic [1:0] vg_rresp;
+  logic kvf_m_arvalid, mp_kvf_arready, mp_kvf_rvalid, mp_kvf_rlast;
+  logic [47:0] kvf_m_araddr;
+  logic [7:0] kvf_m_arlen;
+  logic [255:0] mp_kvf_rdata;
+  logic [1:0] mp_kvf_rresp;
+  logic deq_q_loaded;
+  logic out_release;
+  logic kvf_k_valid, kvf_k_chunk, kvf_k_last;
+  logic [1:0] kvf_k_kind, kvf_k_tag;
+  logic [23:0] kvf_k_pos;
+  logic [CHUNK_W-1:0] kvf_k_data;
+  logic [31:0] kvf_k_scale;
+  logic kvf_v_valid, kvf_v_chunk;
+  logic [CHUNK_W-1:0] kvf_v_data;
+  logic [31:0] kvf_v_scale;
+  logic kvf_fault_valid;
+  logic [1:0] kvf_fault_tag;
+  logic [7:0] kvf_fault_code;
+  logic [5:0] kvf_outst_k, kvf_outst_v;
+
+  hh_kvf #(
+      .NUM_ROWS (NUM_ROWS),
+      .DOT_WIDTH(DOT_WIDTH)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_abort        (cmd_abort),
+      .cmd_kpool_base   (KPOOL_BASE[47:0]),
+      .cmd_vpool_base   (VPOOL_BASE[47:0]),
+      .cmd_page_stride  (PAGE_STRIDE[31:0]),
+      .cmd_kscale_base  (KSCALE_BASE[47:0]),
+      .cmd_vscale_base  (VSCALE_BASE[47:0]),
+      .cmd_scale_stride (SCALE_STRIDE[31:0]),
+      .seq_kvf_rec_valid(seq_kvf_rec_valid),
+      .kvf_rec_pop      (kvf_rec_pop),
+      .seq_kvf_rec      (seq_kvf_rec),
+      .bt_page_valid    (bt_page_valid),
+      .kvf_page_ready   (kvf_page_ready),
+      .bt_page          (bt_page),
+      .kvf_k_arvalid    (kvf_k_arvalid),
+      .kg_arready       (kg_arready),
+      .kvf_k_araddr     (kvf_k_araddr),
+      .kvf_k_arid       (kvf_k_arid),
+      .kvf_k_arlen      (kvf_k_arlen),
+      .kg_rvalid        (kg_rvalid),
+      .kvf_k_rready     (kvf_k_rready),
+      .kg_rid           (kg_rid),
+      .kg_rdata         (kg_rdata),
+      .kg_rresp         (kg_rresp),
+      .kg_rlast         (kg_rlast),
+      .kvf_v_arvalid    (kvf_v_arvalid),
+      .vg_arready       (vg_arready),
+      .kvf_v_araddr     (kvf_v_araddr),
+      .kvf_v_arid       (kvf_v_arid),
+      .kvf_v_arlen      (kvf_v_arlen),
+      .vg_rvalid        (vg_rvalid),
+      .kvf_v_rready     (kvf_v_rready),
+      .vg_rid           (vg_rid),
+      .vg_rdata         (vg_rdata),
+      .vg_rresp         (vg_rresp),
+      .vg_rlast         (vg_rlast),
+      .kvf_m_arvalid    (kvf_m_arvalid),
+      .mp_kvf_arready   (mp_kvf_arready),
+      .kvf_m_araddr     (kvf_m_araddr),
+      .kvf_m_arlen      (kvf_m_arlen),
+      .mp_kvf_rvalid    (mp_kvf_rvalid),
+      .mp_kvf_rdata     (mp_kvf_rdata),
+      .mp_kvf_rresp     (mp_kvf_rresp),
+      .mp_kvf_rlast     (mp_kvf_rlast),
+      .deq_q_loaded     (deq_q_loaded),
+      .out_release      (out_release),
+      .kvf_k_valid      (kvf_k_valid),
+      .kvf_k_kind       (kvf_k_kind),
+      .kvf_k_tag        (kvf_k_tag),
+      .kvf_k_pos        (kvf_k_pos),
+      .kvf_k_chunk      (kvf_k_chunk),
+      .kvf_k_last       (kvf_k_last),
+      .kvf_k_data       (kvf_k_data),
+      .kvf_k_scale      (kvf_k_scale),
+      .kvf_v_valid      (kvf_v_valid),
+      .kvf_v_chunk      (kvf_v_chunk),
+      .kvf_v_data       (kvf_v_data),
+      .kvf_v_scale      (kvf_v_scale),
+      .kvf_fault_valid  (kvf_fault_valid),
+      .kvf_fault_tag    (kvf_fault_tag),
+      .kvf_fault_code   (kvf_fault_code),
+      .kvf_outst_k      (kvf_outst_k),
+      .kvf_outst_v      (kvf_outst_v)
+  );
+
+  // ERROR COUNT
+  int errors = 0;
+  task automatic fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endtask
+
+  // PAGE CONTENTS
+  // Pools and scale arrays hold a fixed hash of the byte address, as if the
+  // bench had written them before the run.
+  function automatic logic [31:0] mem_word(longint unsigned addr);
+    logic [63:0] x;
+    x = addr ^ 64'h9E37_79B9_7F4A_7C15;
+    x = (x ^ (x >> 29)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 32)) * 64'h94D0_49BB_1331_11EB;
+    return x[31:0] ^ x[63:32];
+  endfunction
+
+  function automatic logic [1023:0] mem_beat(longint unsigned addr);
+    logic [1023:0] beat;
+    for (int w = 0; w < 32; w++) beat[w*32+:32] = mem_word(addr + 4 * w);
+    return beat;
+  endfunction
+
+  function automatic logic [255:0] mem_mbeat(longint unsigned addr);
+    logic [255:0] beat;
+    for (int w = 0; w < 8; w++) beat[w*32+:32] = mem_word(addr + 4 * w);
+    return beat;
+  endfunction
+
+  // TEST SETTINGS
+  string test_name;
+  int lat_min = 20;
+  int lat_max = 80;
+  int gap_pct = 10;  // RVALID gaps
+  int arready_pct = 80;
+  int order_mode = 0;  // 0 random, 1 every beat interleaved, 2 reverse ID order, 3 earliest due
+  int stall_pct = 10;  // page stream gaps
+  int timeout_cycles = 200000;
+  bit early_release = 1'b0;
+  int resets_done = 0;
+  bit debug = 1'b0;
+
+  // JOBS, PASSES AND PAGES
+  typedef struct {
+    int kind;
+    int tag;
+    int job;
+    int pass;
+    longint unsigned page;
+    int tfirst;
+    int tlast;
+    int kpos;
+  } item_t;
+
+  typedef struct {
+    int dtype;
+    int hd;
+    int ps;
+    int smode;
+    int kvh;
+    int tag;
+    int job;
+  } pass_t;
+
+  typedef struct {
+    int kind;
+    int tag;
+    int job;
+    int pass;
+    int pos;
+    longint unsigned page;
+    int token;
+  } key_t;
+
+  pass_t passes[$];
+  item_t stream[$];
+  key_t expected[$];
+  int job_tag[$];
+  int job_abort_key[$];  // abort when this many keys of the job have left, -1 none
+  bit job_abort_full[$];  // and only with every K ID outstanding
+  int job_abort_outst[$];  // K bursts outstanding when the abort was raised
+  int job_abort_reads[$];  // and only with this many of its own bursts outstanding
+  int job_latency[$];  // fixed memory latency of the job's reads, -1 for the drawn one
+  int job_outst[$];  // reads of the job the memories still owe
+  bit err_sent[$];
+  int fault_count[$];
+  int job_err_port[$];  // -1 none, 0 K, 1 V, 2 K scale, 3 V scale
+  bit job_aborted[$];
+  bit job_done[$];
+  longint unsigned job_abort_seen_at[$];
+  int job_keys_out[$];
+  int tag_job[4];
+  int num_jobs = 0;
+  int total_keys = 0;
+
+  // Page numbers are drawn without repeats, so every read maps to one job.
+  bit page_used[POOL_PAGES];
+  int page_job[POOL_PAGES];
+
+  int fixed_page = -1;  // next page and KV head, for a directed case
+  int fixed_kvh = -1;
+
+  function automatic longint unsigned draw_page(int job);
+    int p;
+    if (fixed_page >= 0 && !page_used[fixed_page]) p = fixed_page;
+    else do p = $urandom_range(0, POOL_PAGES - 1); while (page_used[p]);
+    page_used[p] = 1'b1;
+    page_job[p]  = job;
+    return p;
+  endfunction
+
+  function automatic int token_log2(int dtype, int hd);
+    return 6 + hd + ((dtype == DTYPE_BF16) ? 1 : 0);
+  endfunction
+
+  function automatic int slice_bytes(pass_t ps_rec);
+    return (16 << ps_rec.ps) << token_log2(ps_rec.dtype, ps_rec.hd);
+  endfunction
+
+  function automatic int key_beats(pass_t p);
+    int b = (1 << token_log2(p.dtype, p.hd)) / 128;
+    return (b == 0) ? 1 : b;
+  endfunction
+
+  function automatic bit key_two_chunks(pass_t p);
+    return p.hd == 2;
+  endfunction
+
+  // One pass over keys first to last of the sequence.
+  task automatic add_pass(int job, int dtype, int hd, int ps, int smode, int first, int last);
+    pass_t p;
+    item_t it;
+    key_t k;
+    int size = 16 << ps;
+    int max_kvh;
+    p.dtype = dtype;
+    p.hd = hd;
+    p.ps = ps;
+    p.smode = smode;
+    p.tag = job_tag[job];
+    p.job = job;
+    max_kvh = PAGE_STRIDE / slice_bytes(p) - 1;
+    if (smode == SMODE_TOKEN && (SCALE_STRIDE / (size * 4) - 1) < max_kvh) begin
+      max_kvh = SCALE_STRIDE / (size * 4) - 1;
+    end
+    if (max_kvh > 63) max_kvh = 63;
+    p.kvh = (fixed_kvh >= 0) ? fixed_kvh : $urandom_range(0, max_kvh);
+    passes.push_back(p);
+
+    it = '{
+        kind: KIND_START,
+        tag: p.tag,
+        job: job,
+        pass: passes.size() - 1,
+        page: 0,
+        tfirst: 0,
+        tlast: 0,
+        kpos: 0
+    };
+    stream.push_back(it);
+    k = '{
+        kind: KIND_START,
+        tag: p.tag,
+        job: job,
+        pass: passes.size() - 1,
+        pos: 0,
+        page: 0,
+        token: 0
+    };
+    expected.push_back(k);
+    for (int e = first / size; e <= last / size; e++) begin
+      it.kind   = KIND_DATA;
+      it.page   = draw_page(job);
+      it.tfirst = (e == first / size) ? first % size : 0;
+      it.tlast  = (e == last / size) ? last % size : size - 1;
+      it.kpos   = e * size + it.tfirst;
+      stream.push_back(it);
+      for (int t = it.tfirst; t <= it.tlast; t++) begin
+        k = '{
+            kind: KIND_DATA,
+            tag: p.tag,
+            job: job,
+            pass: passes.size() - 1,
+            pos: e * size + t,
+            page: it.page,
+            token: t
+        };
+        expected.push_back(k);
+        total_keys++;
+      end
+    end
+    it = '{
+        kind: KIND_END,
+        tag: p.tag,
+        job: job,
+        pass: passes.size() - 1,
+        page: 0,
+        tfirst: 0,
+        tlast: 0,
+        kpos: 0
+    };
+    stream.push_back(it);
+    k.kind = KIND_END;
+    expected.push_back(k);
+  endtask
+
+  function automatic int new_job(int abort_key, int err_port, bit abort_full = 1'b0,
+                                 int abort_reads = 0, int latency = -1);
+    job_tag.push_back(num_jobs % 4);
+    job_abort_reads.push_back(abort_reads);
+    job_latency.push_back(latency);
+    job_abort_seen_at.push_back(0);
+    job_keys_out.push_back(0);
+    job_outst.push_back(0);
+    err_sent.push_back(1'b0);
+    fault_count.push_back(0);
+    job_abort_key.push_back(abort_key);
+    job_abort_full.push_back(abort_full);
+    job_abort_outst.push_back(-1);
+    job_err_port.push_back(err_port);
+    job_aborted.push_back(1'b0);
+    job_done.push_back(1'b0);
+    num_jobs++;
+    return num_jobs - 1;
+  endfunction
+
+  task automatic end_job(int job);
+    item_t it;
+    key_t  k;
+    it = '{
+        kind: KIND_JOB_END,
+        tag: job_tag[job],
+        job: job,
+        pass: -1,
+        page: 0,
+        tfirst: 0,
+        tlast: 0,
+        kpos: 0
+    };
+    stream.push_back(it);
+    k = '{
+        kind: KIND_JOB_END,
+        tag: job_tag[job],
+        job: job,
+        pass: -1,
+        pos: 0,
+        page: 0,
+        token: 0
+    };
+    expected.push_back(k);
+  endtask
+
+  // EXPECTED DATA
+  function automatic longint unsigned token_addr(longint unsigned base, pass_t p,
+                                                 longint unsigned page, int token);
+    return base + page * PAGE_STRIDE + p.kvh * slice_bytes(p) +
+        (token << token_log2(p.dtype, p.hd));
+  endfunction
+
+  function automatic logic [CHUNK_W-1:0] expect_chunk(longint unsigned base, pass_t p,
+                                                      longint unsigned page, int token, int chunk);
+    logic [CHUNK_W-1:0] data = '0;
+    longint unsigned addr = token_addr(base, p, page, token);
+    int bytes = 1 << token_log2(p.dtype, p.hd);
+    int chunk_bytes = (p.dtype == DTYPE_BF16) ? 256 : 128;
+    int n = (bytes < chunk_bytes) ? bytes : chunk_bytes;
+    for (int w = 0; w < n / 4; w++) begin
+      data[w*32+:32] = mem_word(addr + chunk * chunk_bytes + 4 * w);
+    end
+    return data;
+  endfunction
+
+  function automatic logic [31:0] expect_scale(longint unsigned base, pass_t p,
+                                               longint unsigned page, int token);
+    if (p.smode != SMODE_TOKEN) return 32'd0;
+    return mem_word(base + page * SCALE_STRIDE + ((p.kvh * (16 << p.ps)) + token) * 4);
+  endfunction
+
+  // PASS RECORDS
+  int rec_next = 0;
+  always_comb begin
+    seq_kvf_rec = '0;
+    seq_kvf_rec_valid = (rec_next < passes.size());
+    if (seq_kvf_rec_valid) begin
+      seq_kvf_rec[R_TAG_LSB+:2] = passes[rec_next].tag;
+      seq_kvf_rec[R_DTYPE_LSB+:2] = passes[rec_next].dtype;
+      seq_kvf_rec[R_SMODE_LSB+:2] = passes[rec_next].smode;
+      seq_kvf_rec[R_HD_LSB+:2] = passes[rec_next].hd;
+      seq_kvf_rec[R_PS_LSB+:2] = passes[rec_next].ps;
+      seq_kvf_rec[R_KVH_LSB+:6] = passes[rec_next].kvh;
+    end
+  end
+
+  // QUERY CREDITS
+  // One credit per pass, in order, some cycles after its record is popped.
+  // Two query banks: pass n loads only after the END of pass n - 2 has left.
+  longint unsigned credit_due[$];
+  int credits_sent = 0;
+  int ends_out = 0;
+  always @(posedge clk) begin
+    if (rst_n && kvf_rec_pop) begin
+      credit_due.push_back(cycle + $urandom_range(1, 30));
+      rec_next <= rec_next + 1;
+    end
+    deq_q_loaded <= 1'b0;
+    if (credit_due.size() > 0 && credit_due[0] <= cycle && credits_sent < ends_out + 2) begin
+      deq_q_loaded <= 1'b1;
+      credits_sent++;
+      void'(credit_due.pop_front());
+    end
+  end
+
+  // PAGE STREAM
+  // A job is fed only after the last job on its tag has left, as tags are reused.
+  int stream_next = 0;
+  bit tag_live[4];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bt_page_valid <= 1'b0;
+    end else if (!bt_page_valid || kvf_page_ready) begin
+      bt_page_valid <= 1'b0;
+      if (stream_next < stream.size() && $urandom_range(0, 99) >= stall_pct) begin
+        item_t it;
+        bit first_of_job;
+        it = stream[stream_next];
+        first_of_job = (stream_next == 0) || (stream[stream_next-1].kind == KIND_JOB_END);
+        if (!(first_of_job && tag_live[it.tag])) begin
+          if (first_of_job) begin
+            tag_live[it.tag] = 1'b1;
+            tag_job[it.tag]  = it.job;
+          end
+          bt_page_valid <= 1'b1;
+          bt_page <= '0;
+          bt_page[PG_KIND_LSB+:2] <= it.kind;
+          bt_page[PG_TAG_LSB+:2] <= it.tag;
+          bt_page[PG_PAGE_LSB+:32] <= it.page;
+          bt_page[PG_TFIRST_LSB+:6] <= it.tfirst;
+          bt_page[PG_TLAST_LSB+:6] <= it.tlast;
+          bt_page[PG_KPOS_LSB+:24] <= it.kpos;
+          stream_next++;
+        end
+      end
+    end
+  end
+
+  // AXI K AND V MEMORIES
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int len;
+    int sent;
+    longint unsigned due;
+    logic [1:0] resp;
+    longint unsigned serial;
+  } burst_t;
+
+  burst_t kv_pending[2][$];
+  bit kv_id_busy[2][32];
+  longint unsigned kv_serial = 0;
+  int kv_current[2] = '{-1, -1};
+  int kv_rotate[2] = '{0, 0};
+  longint unsigned kv_last_serial[2] = '{0, 0};
+  longint unsigned ar_shown[3];  // cycle a request was first presented
+  int rready_low[2] = '{0, 0};
+  int collisions[2] = '{0, 0};
+  int scale_splits = 0;
+  longint unsigned first_beat_cycle = 0;
+  bit beat_seen = 1'b0;
+  int port_outst_job[2][$];
+  bit beat_read[longint unsigned];
+
+  function automatic bit in_pool(longint unsigned base, longint unsigned addr, int bytes);
+    return addr >= base && addr + bytes <= base + POOL_PAGES * PAGE_STRIDE;
+  endfunction
+
+  function automatic int job_of_addr(longint unsigned base, longint unsigned addr);
+    return page_job[(addr-base)/PAGE_STRIDE];
+  endfunction
+
+  // Which job's burst gets an error response: the first burst of the chosen port.
+
+  task automatic kv_accept(int port, logic [4:0] id, logic [47:0] addr, logic [7:0] len);
+    burst_t b;
+    longint unsigned base = port ? VPOOL_BASE : KPOOL_BASE;
+    int job;
+    if (!in_pool(base, addr, (len + 1) * 128)) begin
+      fail($sformatf("port %0d read outside the pool at %h", port, addr));
+      return;
+    end
+    if (kv_id_busy[port][id]) fail($sformatf("port %0d ID %0d reused while outstanding", port, id));
+    kv_id_busy[port][id] = 1'b1;
+    if (!page_used[(addr-base)/PAGE_STRIDE]) begin
+      fail($sformatf("port %0d read of page %0d, never given", port, (addr - base) / PAGE_STRIDE));
+      return;
+    end
+    job = job_of_addr(base, addr);
+
+    // The abort is seen one cycle after it is raised. A request presented
+    // before that may still be accepted.
+    if (job_aborted[job] && ar_shown[port] > job_abort_seen_at[job] + 1) begin
+      fail($sformatf("port %0d burst for aborted job %0d", port, job));
+    end
+    for (int i = 0; i <= len; i++) begin
+      longint unsigned key = (longint'(port) << 60) | (addr + i * 128);
+      if (beat_read.exists(key))
+        fail($sformatf("port %0d beat %h read twice", port, addr + i * 128));
+      beat_read[key] = 1'b1;
+    end
+    b.id = id;
+    b.addr = addr;
+    b.len = len;
+    b.sent = 0;
+    b.due = cycle + ((job_latency[job] >= 0) ? job_latency[job] : $urandom_range(lat_min, lat_max));
+    b.resp = 2'b00;
+    if (job_err_port[job] == port && !err_sent[job]) begin
+      b.resp = (port == 0) ? 2'b10 : 2'b11;
+      err_sent[job] = 1'b1;
+    end
+    b.serial = kv_serial++;
+    kv_pending[port].push_back(b);
+    job_outst[job]++;
+  endtask
+
+  // Pick the burst that sends the next beat, by the test's order policy.
+  function automatic int kv_pick(int port);
+    int ready[$];
+    int pick;
+    for (int i = 0; i < kv_pending[port].size(); i++) begin
+      if (kv_pending[port][i].due <= cycle) ready.push_back(i);
+    end
+    if (ready.size() == 0) return -1;
+    case (order_mode)
+      1: begin
+        // Every beat from another burst than the last one, when there is one.
+        pick = ready[kv_rotate[port]%ready.size()];
+        if (ready.size() > 1 && kv_pending[port][pick].serial == kv_last_serial[port]) begin
+          pick = ready[(kv_rotate[port]+1)%ready.size()];
+        end
+        kv_rotate[port]++;
+      end
+      2: begin
+        // Youngest burst first, so IDs come back in reverse order of issue.
+        pick = ready[0];
+        foreach (ready[i])
+        if (kv_pending[port][ready[i]].serial > kv_pending[port][pick].serial) pick = ready[i];
+      end
+      3: begin
+        // The burst whose latency ran out first, so returns follow the drawn latencies.
+        pick = ready[0];
+        foreach (ready[i])
+        if (kv_pending[port][ready[i]].due < kv_pending[port][pick].due) pick = ready[i];
+      end
+      default: pick = ready[$urandom_range(0, ready.size()-1)];
+    endcase
+    return pick;
+  endfunction
+
+  task automatic kv_drive(int port, output logic valid, output logic [4:0] id,
+                          output logic [1023:0] data, output logic [1:0] resp, output logic last);
+    int pick;
+    burst_t b;
+    valid = 1'b0;
+    id = '0;
+    data = '0;
+    resp = '0;
+    last = 1'b0;
+    if ($urandom_range(0, 99) < gap_pct) return;
+    pick = kv_pick(port);
+    if (pick < 0) return;
+    b = kv_pending[port][pick];
+    valid = 1'b1;
+    id = b.id;
+    data = mem_beat(b.addr + b.sent * 128);
+    resp = b.resp;
+    last = (b.sent == b.len);
+    kv_current[port] = pick;
+    kv_last_serial[port] = b.serial;
+  endtask
+
+  task automatic kv_beat_taken(int port);
+    int i = kv_current[port];
+    longint unsigned base = port ? VPOOL_BASE : KPOOL_BASE;
+    kv_pending[port][i].sent++;
+    if (!beat_seen) begin
+      beat_seen = 1'b1;
+      first_beat_cycle = cycle;
+    end
+    if (kv_pending[port][i].sent > kv_pending[port][i].len) begin
+      kv_id_busy[port][kv_pending[port][i].id] = 1'b0;
+      job_outst[job_of_addr(base, kv_pending[port][i].addr)]--;
+      kv_pending[port].delete(i);
+    end
+  endtask
+
+  logic [2:0] ar_prev;
+  always @(posedge clk) begin
+    logic [2:0] ar_now;
+    ar_now = {kvf_m_arvalid, kvf_v_arvalid, kvf_k_arvalid};
+    for (int port = 0; port < 3; port++) begin
+      if (ar_now[port] && !ar_prev[port]) ar_shown[port] = cycle;
+    end
+    ar_prev <= ar_now & ~{kvf_m_arvalid && mp_kvf_arready, kvf_v_arvalid && vg_arready,
+                          kvf_k_arvalid && kg_arready};
+  end
+
+  always @(posedge clk) begin
+    logic v;
+    logic [4:0] id;
+    logic [1023:0] d;
+    logic [1:0] r;
+    logic l;
+    if (!rst_n) begin
+      kg_arready <= 1'b0;
+      vg_arready <= 1'b0;
+      kg_rvalid  <= 1'b0;
+      vg_rvalid  <= 1'b0;
+    end else begin
+      if (kvf_k_arvalid && kg_arready) kv_accept(0, kvf_k_arid, kvf_k_araddr, kvf_k_arlen);
+      if (kvf_v_arvalid && vg_arready) kv_accept(1, kvf_v_arid, kvf_v_araddr, kvf_v_arlen);
+      kg_arready <= ($urandom_range(0, 99) < arready_pct);
+      vg_arready <= ($urandom_range(0, 99) < arready_pct);
+
+      // A beat on the bus stays until RREADY takes it.
+      // Bank collisions are counted from the reorder buffers' own write queues.
+      if (u_dut.u_kport.in_valid_q && (u_dut.u_kport.in_blocked || u_dut.u_kport.wr_from_queue))
+        collisions[0]++;
+      if (u_dut.u_vport.in_valid_q && (u_dut.u_vport.in_blocked || u_dut.u_vport.wr_from_queue))
+        collisions[1]++;
+      if (kg_rvalid && !kvf_k_rready) rready_low[0]++;
+      if (vg_rvalid && !kvf_v_rready) rready_low[1]++;
+      if (kg_rvalid && kvf_k_rready) kv_beat_taken(0);
+      if (vg_rvalid && kvf_v_rready) kv_beat_taken(1);
+      if (!kg_rvalid || kvf_k_rready) begin
+        kv_drive(0, v, id, d, r, l);
+        kg_rvalid <= v;
+        kg_rid <= id;
+        kg_rdata <= d;
+        kg_rresp <= r;
+        kg_rlast <= l;
+      end
+      if (!vg_rvalid || kvf_v_rready) begin
+        kv_drive(1, v, id, d, r, l);
+        vg_rvalid <= v;
+        vg_rid <= id;
+        vg_rdata <= d;
+        vg_rresp <= r;
+        vg_rlast <= l;
+      end
+    end
+  end
+
+  // M-PORT SCALE MEMORY
+  // One ID, so bursts return in order. R beats have no ready.
+  burst_t m_pending[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mp_kvf_arready <= 1'b0;
+      mp_kvf_rvalid  <= 1'b0;
+    end else begin
+      mp_kvf_rvalid <= 1'b0;
+      if (kvf_m_arvalid && mp_kvf_arready) begin
+        burst_t b;
+        bit is_v;
+        longint unsigned base;
+        int job;
+        is_v = kvf_m_araddr >= VSCALE_BASE;
+        base = is_v ? VSCALE_BASE : KSCALE_BASE;
+        if (kvf_m_araddr < base
+            || kvf_m_araddr + (kvf_m_arlen + 1) * 32 > base + POOL_PAGES * SCALE_STRIDE) begin
+          fail($sformatf("scale read outside the scale array at %h", kvf_m_araddr));
+        end
+        job = page_job[(kvf_m_araddr-base)/SCALE_STRIDE];
+        if (job_aborted[job] && ar_shown[2] > job_abort_seen_at[job] + 1) begin
+          fail($sformatf("scale read for aborted job %0d", job));
+        end
+        b.id   = 0;
+        b.addr = kvf_m_araddr;
+        b.len  = kvf_m_arlen;
+        b.sent = 0;
+        b.due  = cycle + $urandom_range(lat_min, lat_max);
+        if (m_pending.size() > 0 && b.due < m_pending[$].due) b.due = m_pending[$].due;
+        b.resp = 2'b00;
+        if (job_err_port[job] == 2 + is_v && !err_sent[job]) begin
+          b.resp = 2'b10;
+          err_sent[job] = 1'b1;
+        end
+        b.serial = job;
+        m_pending.push_back(b);
+        job_outst[job]++;
+      end
+      mp_kvf_arready <= ($urandom_range(0, 99) < arready_pct);
+      if (kvf_m_arvalid && mp_kvf_arready && u_dut.u_scale.split) scale_splits++;
+      if (m_pending.size() > 0 && m_pending[0].due <= cycle && $urandom_range(
+              0, 99
+          ) >= gap_pct) begin
+        mp_kvf_rvalid <= 1'b1;
+        mp_kvf_rdata  <= mem_mbeat(m_pending[0].addr + m_pending[0].sent * 32);
+        mp_kvf_rresp  <= m_pending[0].resp;
+        mp_kvf_rlast  <= (m_pending[0].sent == m_pending[0].len);
+        m_pending[0].sent++;
+        if (m_pending[0].sent > m_pending[0].len) begin
+          job_outst[m_pending[0].serial]--;
+          void'(m_pending.pop_front());
+        end
+      end
+    end
+  end
+
+  // ABORTS AND FAULTS
+  // The bench plays hh_cmd: a reported fault raises the job's abort bit two
+  // cycles later, and the bit stays until the job's end marker has left.
+  int faults_seen = 0;
+
+  task automatic raise_abort(int job);
+    if (!job_aborted[job]) begin
+      job_aborted[job] = 1'b1;
+      job_abort_seen_at[job] = cycle;
+      job_abort_outst[job] = kvf_outst_k;
+      cmd_abort[job_tag[job]] <= 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_abort <= '0;
+    end else begin
+      if (kvf_fault_valid) begin
+        int job;
+        int want;
+        job  = tag_job[kvf_fault_tag];
+        want = (job_err_port[job] == 1 || job_err_port[job] == 3) ? 8'h06 : 8'h05;
+        faults_seen++;
+        if (job_err_port[job] < 0) fail($sformatf("fault for job %0d, which has no error", job));
+        if (kvf_fault_code != want)
+          fail($sformatf("fault code %h, expected %h", kvf_fault_code, want));
+        if (fault_count[job] != 0) fail("second fault report of one job");
+        fault_count[job]++;
+        fork
+          begin
+            automatic int j = job;
+            repeat (2) @(posedge clk);
+            raise_abort(j);
+          end
+        join_none
+      end
+      for (int j = 0; j < num_jobs; j++) begin
+        if (!job_aborted[j] && !job_done[j] && tag_job[job_tag[j]] == j && job_abort_key[j] >= 0) begin
+          if (job_keys_out[j] >= job_abort_key[j] && (!job_abort_full[j] || kvf_outst_k == 32)
+              && job_outst[j] >= job_abort_reads[j]) begin
+            raise_abort(j);
+          end
+        end
+      end
+    end
+  end
+
+  // OUTPUT CHECK
+  int exp_next = 0;
+  int keys_out = 0;
+  int chunk_next = 0;
+  longint unsigned last_key_cycle = 0;
+  longint unsigned release_due[$];
+  typedef struct {
+    longint unsigned due;
+    int chunk;
+    logic [CHUNK_W-1:0] data;
+    logic [31:0] scale;
+  } vexp_t;
+  vexp_t v_expected[$];
+
+  always @(posedge clk) begin
+    out_release <= 1'b0;
+    if (release_due.size() > 0 && release_due[0] <= cycle) begin
+      out_release <= 1'b1;
+      void'(release_due.pop_front());
+    end
+    if (rst_n && kvf_k_valid) begin
+      key_t  e;
+      pass_t p;
+
+      // Keys of an aborted job stop early, but markers still come in order.
+      while (kvf_k_kind != KIND_DATA && exp_next < expected.size()
+             && expected[exp_next].kind == KIND_DATA && job_aborted[expected[exp_next].job]) begin
+        exp_next++;
+      end
+      if (exp_next >= expected.size()) begin
+        fail("item after the last expected one");
+      end else begin
+        e = expected[exp_next];
+        if (kvf_k_kind != e.kind || kvf_k_tag != e.tag) begin
+          fail($sformatf(
+               "item kind %0d tag %0d, expected kind %0d tag %0d (job %0d)",
+               kvf_k_kind,
+               kvf_k_tag,
+               e.kind,
+               e.tag,
+               e.job
+               ));
+          exp_next++;
+        end else if (e.kind == KIND_DATA) begin
+          logic [CHUNK_W-1:0] want;
+          p = passes[e.pass];
+          want = expect_chunk(KPOOL_BASE, p, e.page, e.token, chunk_next);
+          if (kvf_k_pos != e.pos)
+            fail($sformatf("key position %0d, expected %0d", kvf_k_pos, e.pos));
+          if (kvf_k_chunk != chunk_next) fail("chunk index out of order");
+          if (kvf_k_data !== want) begin
+            fail($sformatf("K data of job %0d key %0d chunk %0d differs", e.job, e.pos, chunk_next
+                 ));
+          end
+          if (kvf_k_scale !== expect_scale(KSCALE_BASE, p, e.page, e.token)) begin
+            fail($sformatf("K scale of key %0d differs", e.pos));
+          end
+          if (kvf_k_last != (chunk_next == (key_two_chunks(p) ? 1 : 0))) fail("last-chunk flag");
+          if (kvf_k_last) begin
+            for (int c = 0; c <= (key_two_chunks(p) ? 1 : 0); c++) begin
+              vexp_t ve;
+              ve.due   = cycle + V_DELAY + c;
+              ve.chunk = c;
+              ve.data  = expect_chunk(VPOOL_BASE, p, e.page, e.token, c);
+              ve.scale = expect_scale(VSCALE_BASE, p, e.page, e.token);
+              v_expected.push_back(ve);
+            end
+            chunk_next = 0;
+            exp_next++;
+            keys_out++;
+            job_keys_out[e.job]++;
+            last_key_cycle = cycle;
+          end else begin
+            chunk_next = 1;
+          end
+        end else begin
+          exp_next++;
+          if (e.kind == KIND_END) begin
+            // hh_out releases only after the pass's last V chunk has reached it.
+            longint unsigned due;
+            // The END itself takes DEQ_K_LAT + SCORE_LAT + WGT_LAT = 27 cycles to get
+            // there. The errors test releases sooner, to stress the gate's own guard.
+            due = cycle + (early_release ? 0 : 27) + $urandom_range(3, 40);
+            if (v_expected.size() > 0 && due < v_expected[$].due + 8) due = v_expected[$].due + 8;
+            release_due.push_back(due);
+            ends_out++;
+          end
+          if (e.kind == KIND_JOB_END) begin
+            if (job_outst[e.job] != 0)
+              fail($sformatf("job %0d ended with reads outstanding", e.job));
+            if (job_err_port[e.job] >= 0 && fault_count[e.job] != 1) begin
+              fail($sformatf("job %0d ended without its fault report", e.job));
+            end
+            job_done[e.job] = 1'b1;
+            tag_live[e.tag] = 1'b0;
+            if (job_aborted[e.job]) cmd_abort[e.tag] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // V chunks: exactly at their due cycle, with the key's V data.
+    if (rst_n) begin
+      if (v_expected.size() > 0 && v_expected[0].due == cycle) begin
+        vexp_t ve;
+        ve = v_expected.pop_front();
+        if (!kvf_v_valid) fail("V chunk missing at its due cycle");
+        else begin
+          if (kvf_v_chunk != ve.chunk) fail("V chunk index");
+          if (kvf_v_data !== ve.data) begin
+            if (debug) begin
+              $display("  got %h", kvf_v_data[255:0]);
+              $display("  exp %h", ve.data[255:0]);
+            end
+            fail("V data differs");
+          end
+          if (kvf_v_scale !== ve.scale) fail("V scale differs");
+        end
+      end else if (kvf_v_valid) begin
+        fail("V chunk with no key due");
+      end
+    end
+  end
+
+  // JOB SETS
+  task automatic build_layouts();
+    int j;
+    // Every cache layout on every page size, with ragged first and last pages.
+    for (int dtype = 0; dtype < 3; dtype++) begin
+      for (int hd = 0; hd < 3; hd++) begin
+        j = new_job(-1, -1);
+        for (int ps = 0; ps < 3; ps++) begin
+          int size = 16 << ps;
+          int first = $urandom_range(0, 2 * size);
+          int last = first + $urandom_range(0, 3 * size);
+          add_pass(j, dtype, hd, ps, (dtype == DTYPE_BF16) ? SMODE_NONE : SMODE_HEAD, first, last);
+        end
+        end_job(j);
+      end
+    end
+    // Single keys, odd first tokens and one-token pages.
+    for (int n = 0; n < 6; n++) begin
+      j = new_job(-1, -1);
+      add_pass(j, DTYPE_FP8, 0, $urandom_range(0, 2), SMODE_HEAD, 2 * n + 1, 2 * n + 1);
+      add_pass(j, DTYPE_INT8, 0, 0, SMODE_HEAD, 15, 16 + n);
+      end_job(j);
+    end
+  endtask
+
+  task automatic build_scales();
+    int j;
+    // Page 85 starts its scales 32 bytes below a 4 KB boundary (85 x 0x1060 = 0x1FE0),
+    // so the run of KV head 0 is split in two bursts.
+    j = new_job(-1, -1);
+    fixed_page = 85;
+    fixed_kvh = 0;
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_TOKEN, 0, 15);
+    fixed_page = -1;
+    fixed_kvh  = -1;
+    end_job(j);
+    for (int hd = 0; hd < 3; hd++) begin
+      for (int ps = 0; ps < 3; ps++) begin
+        int size = 16 << ps;
+        j = new_job(-1, -1);
+        add_pass(j, (hd == 1) ? DTYPE_INT8 : DTYPE_FP8, hd, ps, SMODE_TOKEN, $urandom_range(0, size
+                 ), $urandom_range(2 * size, 6 * size));
+        end_job(j);
+      end
+    end
+  endtask
+
+  task automatic build_stream(int jobs, int keys);
+    int j;
+    for (int n = 0; n < jobs; n++) begin
+      j = new_job(-1, -1);
+      add_pass(j, $urandom_range(1, 2), $urandom_range(0, 1), $urandom_range(0, 2), SMODE_HEAD, 0,
+               keys - 1);
+      end_job(j);
+    end
+  endtask
+
+  task automatic build_abort();
+    int j;
+    // Job 1 is aborted with all 32 K IDs outstanding. Its reads take 400 cycles so that they fill up.
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 255);
+    end_job(j);
+    j = new_job(100, -1, 1'b1, 0, 400);
+    add_pass(j, DTYPE_FP8, 0, 0, SMODE_HEAD, 0, 2047);
+    end_job(j);
+    for (int n = 0; n < 4; n++) begin
+      j = new_job(-1, -1);
+      add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 511);
+      end_job(j);
+    end
+    j = new_job(0, -1);
+    add_pass(j, DTYPE_BF16, 2, 2, SMODE_NONE, 0, 300);
+    end_job(j);
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_BF16, 2, 2, SMODE_NONE, 0, 300);
+    end_job(j);
+
+    // Job 8 fills both the reorder buffer and the IDs, so bursts wait for an ID
+    // in slots that K has just read. The abort skips them, and each skipped
+    // beat must wait for the V read of the slot's previous beat.
+    j = new_job(400, -1, 1'b1, 0, 400);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 2047);
+    end_job(j);
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 511);
+    end_job(j);
+  endtask
+
+  // The read-protocol model's counterexample: an aborted job's reads return
+  // late, after the next job's bursts were issued. Passing the aborted
+  // reservation without waiting for its beats lets them land in the next job.
+  task automatic build_abort_late();
+    int j;
+    j = new_job(0, -1, 1'b0, 8, 600);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 63);
+    end_job(j);
+    j = new_job(-1, -1, 1'b0, 0, 900);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 599);
+    end_job(j);
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 300);
+    end_job(j);
+  endtask
+
+  // Short memory latency with many passes: the reorder buffer fills while the
+  // gate waits between passes, so slots are handed out again and written
+  // before their V beats have been read.
+  task automatic build_short();
+    int j;
+    for (int n = 0; n < 6; n++) begin
+      j = new_job((n % 3 == 1) ? 40 + 30 * n : -1, -1);
+      for (int p = 0; p < 5; p++) begin
+        add_pass(j, (p % 2) ? DTYPE_BF16 : DTYPE_FP8, $urandom_range(0, 2), $urandom_range(0, 2),
+                 (p % 2) ? SMODE_NONE : SMODE_HEAD, 0, $urandom_range(60, 300));
+      end
+      end_job(j);
+    end
+
+    // Eight-beat bursts of 64-byte keys, aborted while AR backpressure holds
+    // bursts in slots that K has just read. Each skipped beat then waits for
+    // the V read of the slot's previous beat.
+    for (int n = 0; n < 3; n++) begin
+      j = new_job(150, -1);
+      add_pass(j, DTYPE_FP8, 0, 0, SMODE_HEAD, 0, 1023);
+      end_job(j);
+      j = new_job(-1, -1);
+      add_pass(j, DTYPE_FP8, 0, 0, SMODE_HEAD, 0, 300);
+      end_job(j);
+    end
+  endtask
+
+  task automatic build_errors();
+    int j;
+    for (int port = 0; port < 4; port++) begin
+      j = new_job(-1, -1);
+      add_pass(j, DTYPE_FP8, 1, 0, SMODE_TOKEN, 0, 200);
+      end_job(j);
+      j = new_job(-1, port);
+      add_pass(j, DTYPE_FP8, 1, 0, SMODE_TOKEN, 0, 400);
+      add_pass(j, DTYPE_FP8, 1, 0, SMODE_TOKEN, 0, 100);
+      end_job(j);
+    end
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_INT8, 2, 1, SMODE_TOKEN, 0, 200);
+    end_job(j);
+  endtask
+
+  // RUN
+  initial begin
+    int  seed_dummy;
+    real rate;
+    cmd_abort = '0;
+    deq_q_loaded = 1'b0;
+    out_release = 1'b0;
+    bt_page_valid = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "layouts";
+    debug = $test$plusargs("debug");
+
+    case (test_name)
+      "layouts": build_layouts();
+      "interleave": begin
+        order_mode = 1;
+        gap_pct = 30;
+        build_layouts();
+      end
+      "reverse": begin
+        order_mode = 2;
+        lat_min = 60;
+        lat_max = 120;
+        build_stream(3, 700);
+      end
+      "scales": build_scales();
+      "abort": begin
+        lat_min = 300;
+        lat_max = 400;
+        build_abort();
+      end
+      "abort_late": build_abort_late();
+      "short": begin
+        lat_min = 2;
+        lat_max = 30;
+        arready_pct = 40;
+        build_short();
+      end
+      "collide": begin
+        build_stream(4, 600);
+        start_stress();
+      end
+      "reset": build_layouts();
+      "errors": begin
+        early_release = 1'b1;
+        lat_min = 50;
+        lat_max = 200;
+        build_errors();
+      end
+      "throughput": begin
+        lat_min = 200;
+        lat_max = 400;
+        gap_pct = 0;
+        arready_pct = 100;
+        stall_pct = 0;
+        order_mode = 3;
+        j_throughput();
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset in mid-traffic, then a fresh set of jobs from the first cycle after it.
+    if (test_name == "reset") begin
+      wait (exp_next >= expected.size() / 3);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      flush_bench();
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      build_stream(2, 300);
+      build_scales();
+    end
+
+    fork
+      begin
+        wait (exp_next == expected.size() && v_expected.size() == 0);
+        repeat (10) @(posedge clk);
+      end
+      begin
+        repeat (timeout_cycles) @(posedge clk);
+        fail($sformatf("timeout with %0d of %0d items out", exp_next, expected.size()));
+      end
+    join_any
+
+    if (test_name == "throughput") begin
+      rate = real'(keys_out) / real'(last_key_cycle - first_beat_cycle + 1);
+      $display("throughput: %0d keys in %0d cycles from the first beat, %0.3f keys per cycle",
+               keys_out, last_key_cycle - first_beat_cycle + 1, rate);
+      if (rate < 0.9) fail($sformatf("throughput %0.3f below 0.9 keys per cycle", rate));
+    end
+    for (int j = 0; j < num_jobs; j++) begin
+      if (job_err_port[j] >= 0 && !job_aborted[j]) fail($sformatf("job %0d error not reported", j));
+      if (job_abort_key[j] >= 0) begin
+        if (!job_aborted[j]) fail($sformatf("job %0d was never aborted", j));
+        else $display("job %0d aborted with %0d K bursts outstanding", j, job_abort_outst[j]);
+        if (job_abort_full[j] && job_abort_outst[j] != 32)
+          fail("abort without 32 reads outstanding");
+      end
+    end
+    $display(
+        "test %s: %0d keys, %0d jobs, %0d faults, RREADY low %0d/%0d cycles, %0d/%0d beats queued (K/V)",
+        test_name, keys_out, num_jobs, faults_seen, rready_low[0], rready_low[1], collisions[0],
+        collisions[1]);
+    // The stress tests must meet the write-queue path, the throughput run need not.
+    if (test_name != "throughput" && (collisions[0] == 0 || collisions[1] == 0)) begin
+      fail("no bank collision on a port");
+    end
+    if (test_name == "reset" && resets_done != 1) fail("reset was not applied");
+    if (test_name == "collide" && (rready_low[0] == 0 || rready_low[1] == 0)) begin
+      fail("the write queue never filled");
+    end
+    if (test_name == "scales") begin
+      $display("scale runs split at 4 KB: %0d", scale_splits);
+      if (scale_splits == 0) fail("no scale run crossed 4 KB");
+    end
+    if (errors == 0) $display("PASS %s", test_name);
+    else $error("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // What the port guards and the other units do in a reset: responses still
+  // owed are dropped, and every stream starts again empty.
+  task automatic flush_bench();
+    exp_next = expected.size();
+    stream_next = stream.size();
+    rec_next <= passes.size();
+    credit_due.delete();
+    credits_sent = 0;
+    ends_out = 0;
+    release_due.delete();
+    v_expected.delete();
+    chunk_next = 0;
+    for (int port = 0; port < 2; port++) begin
+      kv_pending[port].delete();
+      for (int id = 0; id < 32; id++) kv_id_busy[port][id] = 1'b0;
+    end
+    m_pending.delete();
+    for (int j = 0; j < num_jobs; j++) begin
+      job_outst[j] = 0;
+      job_done[j]  = 1'b1;
+    end
+    for (int t = 0; t < 4; t++) tag_live[t] = 1'b0;
+    cmd_abort <= '0;
+    resets_done++;
+  endtask
+
+  // Nothing leaves the unit while it is in reset.
+  always @(posedge clk) begin
+    if (!rst_n && resets_done > 0) begin
+      if (kvf_k_valid || kvf_v_valid || kvf_k_arvalid || kvf_v_arvalid || kvf_m_arvalid
+          || kvf_fault_valid || kvf_rec_pop) begin
+        fail("output valid in reset");
+      end
+    end
+  end
+
+  // BANK STRESS
+  // Between the gate's own reads, the reorder buffers are also read at one
+  // fixed bank for a hundred cycles at a time. Every returning beat of that
+  // bank then has to wait in the write queue, which fills and drops RREADY.
+  logic stress_on = 1'b0;
+  logic [8:0] stress_addr = '0;
+
+  task automatic start_stress();
+    force u_dut.k_rd_en = u_dut.cmd_read || stress_on;
+    force u_dut.k_rd_addr = u_dut.cmd_read ? u_dut.cmd_addr : stress_addr;
+    force u_dut.v_rd_en = u_dut.vcmd_read || stress_on;
+    force u_dut.v_rd_addr = u_dut.vcmd_read ? u_dut.vcmd_addr : stress_addr;
+    fork
+      forever begin
+        repeat (150) @(posedge clk);
+        stress_addr = $urandom_range(0, 511);
+        stress_on   = 1'b1;
+        repeat (100) @(posedge clk);
+        stress_on = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic j_throughput();
+    int j;
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP8, 1, 0, SMODE_HEAD, 0, 4095);
+    end_job(j);
+  endtask
+
+endmodule

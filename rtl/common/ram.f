@@ -1,0 +1,1 @@
+rtl/common/hh_ram_sp.v

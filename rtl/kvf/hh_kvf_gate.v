@@ -1,0 +1,374 @@
+// Entry gate: walks consumer items in order and issues one reorder-buffer read per cycle.
+module hh_kvf_gate #(
+    parameter NUM_ROWS = 8
+) (
+    clk,
+    rst_n,
+    abort_vec,
+    tag_busy,
+    item_valid,
+    item_pop,
+    item,
+    resident_k,
+    resident_v,
+    skey_valid,
+    skey_data,
+    sval_valid,
+    sval_data,
+    scale_pop,
+    deq_q_loaded,
+    out_release,
+    vline_busy,
+    cmd_valid,
+    cmd_kind,
+    cmd_tag,
+    cmd_pos,
+    cmd_read,
+    cmd_addr,
+    cmd_clear,
+    cmd_op,
+    cmd_half,
+    cmd_chunk,
+    cmd_last,
+    cmd_kscale,
+    cmd_vscale,
+    two_chunks,
+    job_end_valid,
+    job_end_tag
+);
+
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
+
+  localparam ROB_ADDR_W = 9;
+  localparam I_KIND_LSB = 0;
+  localparam I_TAG_LSB = I_KIND_LSB + KIND_W;
+  localparam I_TFIRST_LSB = I_TAG_LSB + TAG_W;
+  localparam I_TLAST_LSB = I_TFIRST_LSB + TOFF_W;
+  localparam I_ROB_LSB = I_TLAST_LSB + TOFF_W;
+  localparam I_KPOS_LSB = I_ROB_LSB + ROB_ADDR_W;
+  localparam ITEM_W = I_KPOS_LSB + POS_W;
+  localparam I_DTYPE_LSB = I_KPOS_LSB;
+  localparam I_HD_LSB = I_DTYPE_LSB + DTYPE_W;
+  localparam I_SMODE_LSB = I_HD_LSB + HD_W;
+  localparam SBEAT_W = 256;
+
+  // LANE OPERATIONS
+  localparam LOP_W = 3;
+  localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;  // emit the beat as the low half
+  localparam [LOP_W-1:0] LOP_STORE = 3'd1;  // keep the beat as a low half
+  localparam [LOP_W-1:0] LOP_PAIR = 3'd2;  // emit the beat above the kept half
+  localparam [LOP_W-1:0] LOP_HOLD = 3'd3;  // keep a pair for the next flush
+  localparam [LOP_W-1:0] LOP_FLUSH = 3'd4;  // emit the kept pair, keep the beat
+  localparam [LOP_W-1:0] LOP_HALF = 3'd5;  // emit one 64-byte key of the beat
+
+  // KEY LAYOUTS
+  localparam LAYOUT_W = 3;
+  localparam [LAYOUT_W-1:0] LAYOUT_HALF = 3'd0;  // 8-bit, d = 64: two keys per beat
+  localparam [LAYOUT_W-1:0] LAYOUT_SINGLE = 3'd1;  // one beat, one chunk
+  localparam [LAYOUT_W-1:0] LAYOUT_DUAL = 3'd2;  // 8-bit, d = 256: two beats, two chunks
+  localparam [LAYOUT_W-1:0] LAYOUT_PAIR = 3'd3;  // BF16, d = 128: two beats, one chunk
+  localparam [LAYOUT_W-1:0] LAYOUT_QUAD = 3'd4;  // BF16, d = 256: four beats, two chunks
+
+  input clk;
+  input rst_n;
+  input [NUM_TAGS-1:0] abort_vec;
+  input [NUM_TAGS-1:0] tag_busy;
+
+  input item_valid;
+  output item_pop;
+  input [ITEM_W-1:0] item;
+  input [ROB_BEATS-1:0] resident_k;
+  input [ROB_BEATS-1:0] resident_v;
+  input skey_valid;
+  input [SBEAT_W-1:0] skey_data;
+  input sval_valid;
+  input [SBEAT_W-1:0] sval_data;
+  output scale_pop;
+  input deq_q_loaded;
+  input out_release;
+  input vline_busy;
+
+  output cmd_valid;
+  output [KIND_W-1:0] cmd_kind;
+  output [TAG_W-1:0] cmd_tag;
+  output [POS_W-1:0] cmd_pos;
+  output cmd_read;
+  output [ROB_ADDR_W-1:0] cmd_addr;
+  output cmd_clear;
+  output [LOP_W-1:0] cmd_op;
+  output cmd_half;
+  output cmd_chunk;
+  output cmd_last;
+  output [FP32_W-1:0] cmd_kscale;
+  output [FP32_W-1:0] cmd_vscale;
+  output two_chunks;
+  output job_end_valid;
+  output [TAG_W-1:0] job_end_tag;
+
+  // HEAD ITEM
+  wire [KIND_W-1:0] head_kind = item[I_KIND_LSB+:KIND_W];
+  wire [TAG_W-1:0] head_tag = item[I_TAG_LSB+:TAG_W];
+  wire [TOFF_W-1:0] head_tfirst = item[I_TFIRST_LSB+:TOFF_W];
+  wire [TOFF_W-1:0] head_tlast = item[I_TLAST_LSB+:TOFF_W];
+  wire [ROB_ADDR_W-1:0] head_rob = item[I_ROB_LSB+:ROB_ADDR_W];
+  wire [POS_W-1:0] head_kpos = item[I_KPOS_LSB+:POS_W];
+  wire [DTYPE_W-1:0] head_dtype = item[I_DTYPE_LSB+:DTYPE_W];
+  wire [HD_W-1:0] head_hd = item[I_HD_LSB+:HD_W];
+  wire [SMODE_W-1:0] head_smode = item[I_SMODE_LSB+:SMODE_W];
+
+  // PASS MODE
+  reg [LAYOUT_W-1:0] layout_q;
+  reg token_scales_q;
+  reg [LAYOUT_W-1:0] head_layout;
+
+  always @(*) begin
+    if (head_dtype == DTYPE_BF16) begin
+      case (head_hd)
+        HD_64:   head_layout = LAYOUT_SINGLE;
+        HD_128:  head_layout = LAYOUT_PAIR;
+        default: head_layout = LAYOUT_QUAD;
+      endcase
+    end else begin
+      case (head_hd)
+        HD_64:   head_layout = LAYOUT_HALF;
+        HD_128:  head_layout = LAYOUT_SINGLE;
+        default: head_layout = LAYOUT_DUAL;
+      endcase
+    end
+  end
+
+  reg [1:0] beats_m1;  // beats per key minus one
+  always @(*) begin
+    case (layout_q)
+      LAYOUT_DUAL, LAYOUT_PAIR: beats_m1 = 2'd1;
+      LAYOUT_QUAD: beats_m1 = 2'd3;
+      default: beats_m1 = 2'd0;
+    endcase
+  end
+
+  assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
+
+  // GATE STATE
+  reg [2:0] credit_q;
+  reg wait_release_q;
+  reg page_active_q;
+  reg [TOFF_W-1:0] token_q;
+  reg [ROB_ADDR_W-1:0] rob_ptr_q;
+  reg key_busy_q;
+  reg [1:0] beat_q;
+  reg [TAG_W-1:0] key_tag_q;
+  reg [POS_W-1:0] key_pos_q;
+  reg key_drop_q;
+  reg [FP32_W-1:0] key_kscale_q;
+  reg [FP32_W-1:0] key_vscale_q;
+
+  // The first key of a page starts at the page's own reservation.
+  wire [TOFF_W-1:0] token = page_active_q ? token_q : head_tfirst;
+  wire [ROB_ADDR_W-1:0] rob_ptr = (key_busy_q || page_active_q) ? rob_ptr_q : head_rob;
+  wire [TOFF_W-1:0] token_index = token - head_tfirst;
+  wire token_is_last = (token == head_tlast);
+  wire head_data = item_valid && (head_kind == KIND_DATA);
+
+  // RESIDENCY OF THE NEXT KEY
+  wire [ROB_ADDR_W-1:0] rob_ptr_1 = rob_ptr + 9'd1;
+  wire [ROB_ADDR_W-1:0] rob_ptr_2 = rob_ptr + 9'd2;
+  wire [ROB_ADDR_W-1:0] rob_ptr_3 = rob_ptr + 9'd3;
+  wire beat0_in = resident_k[rob_ptr] && resident_v[rob_ptr];
+  wire beat1_in = resident_k[rob_ptr_1] && resident_v[rob_ptr_1];
+  wire beat2_in = resident_k[rob_ptr_2] && resident_v[rob_ptr_2];
+  wire beat3_in = resident_k[rob_ptr_3] && resident_v[rob_ptr_3];
+  wire key_resident = beat0_in && (beats_m1 == 2'd0 || beat1_in)
+      && (beats_m1 != 2'd3 || (beat2_in && beat3_in));
+  wire scales_ready = !token_scales_q || (skey_valid && sval_valid);
+
+  // DECISIONS
+  wire idle = !key_busy_q;
+  // A pass may change the V delay, so it starts only with no V command in flight.
+  wire start_go = idle && item_valid && (head_kind == KIND_START) && (credit_q != 3'd0)
+      && !wait_release_q && !vline_busy;
+  wire end_go = idle && item_valid && (head_kind == KIND_END);
+  wire job_end_go = idle && item_valid && (head_kind == KIND_JOB_END) && !wait_release_q
+      && !tag_busy[head_tag];
+  wire key_go = idle && head_data && key_resident && scales_ready;
+  wire marker_go = start_go || end_go || job_end_go;
+
+  // The key's last beat: either its first one, or the one the busy state issues now.
+  wire key_finish = (key_go && (beats_m1 == 2'd0)) || (key_busy_q && (beat_q == beats_m1));
+  wire page_finish = key_go && token_is_last;
+
+  // A page item is popped when its last key starts.
+  assign item_pop = marker_go || page_finish;
+  assign job_end_valid = job_end_go;
+  assign job_end_tag = head_tag;
+
+  // A scale beat holds eight tokens and is popped with the last of them in the page.
+  assign scale_pop = key_go && token_scales_q && ((token[2:0] == 3'd7) || token_is_last);
+
+  // BEAT OPERATION
+  wire [1:0] beat = key_go ? 2'd0 : beat_q;
+  reg [LOP_W-1:0] op;
+  reg chunk;
+  reg last;
+
+  always @(*) begin
+    op = LOP_SINGLE;
+    chunk = 1'b0;
+    last = 1'b1;
+    case (layout_q)
+      LAYOUT_HALF: op = LOP_HALF;
+      LAYOUT_DUAL: begin
+        chunk = beat[0];
+        last  = beat[0];
+      end
+      LAYOUT_PAIR: begin
+        op   = beat[0] ? LOP_PAIR : LOP_STORE;
+        last = beat[0];
+      end
+      LAYOUT_QUAD: begin
+        case (beat)
+          2'd0: op = LOP_STORE;
+          2'd1: op = LOP_HOLD;
+          2'd2: op = LOP_FLUSH;
+          default: op = LOP_PAIR;
+        endcase
+        chunk = (beat == 2'd3);
+        last  = (beat == 2'd3);
+      end
+      default: op = LOP_SINGLE;
+    endcase
+  end
+
+  // A 64-byte key frees its beat after the upper half or at the end of the page.
+  wire half_advance = (layout_q != LAYOUT_HALF) || token[0] || token_is_last;
+  wire beat_go = key_go || key_busy_q;
+  wire [TAG_W-1:0] beat_tag = key_go ? head_tag : key_tag_q;
+  wire beat_drop = key_go ? abort_vec[head_tag] : key_drop_q;
+  wire [FP32_W-1:0] word_kscale = skey_data[{token[2:0], 5'd0}+:FP32_W];
+  wire [FP32_W-1:0] word_vscale = sval_data[{token[2:0], 5'd0}+:FP32_W];
+  wire [FP32_W-1:0] beat_kscale = key_go ? (token_scales_q ? word_kscale : {FP32_W{1'b0}}) :
+      key_kscale_q;
+  wire [FP32_W-1:0] beat_vscale = key_go ? (token_scales_q ? word_vscale : {FP32_W{1'b0}}) :
+      key_vscale_q;
+  wire [POS_W-1:0] beat_pos = key_go ? head_kpos + {{(POS_W - TOFF_W) {1'b0}}, token_index} :
+      key_pos_q;
+  wire beat_advance = beat_go && (key_busy_q || half_advance);
+
+  // CONTROL STATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layout_q       <= LAYOUT_SINGLE;
+      token_scales_q <= 1'b0;
+      credit_q       <= 3'd0;
+      wait_release_q <= 1'b0;
+      page_active_q  <= 1'b0;
+      token_q        <= {TOFF_W{1'b0}};
+      rob_ptr_q      <= {ROB_ADDR_W{1'b0}};
+      key_busy_q     <= 1'b0;
+      beat_q         <= 2'd0;
+      key_tag_q      <= {TAG_W{1'b0}};
+      key_drop_q     <= 1'b0;
+    end else begin
+      if (start_go) begin
+        layout_q       <= head_layout;
+        token_scales_q <= (head_smode == SMODE_TOKEN);
+      end
+      case ({
+        deq_q_loaded, start_go
+      })
+        2'b10:   credit_q <= credit_q + 1'b1;
+        2'b01:   credit_q <= credit_q - 1'b1;
+        default: credit_q <= credit_q;
+      endcase
+      if (end_go) begin
+        wait_release_q <= 1'b1;
+      end else if (out_release) begin
+        wait_release_q <= 1'b0;
+      end
+      if (key_go) begin
+        page_active_q <= !token_is_last;
+        token_q <= token + 1'b1;
+        key_tag_q <= head_tag;
+        key_drop_q <= abort_vec[head_tag];
+      end
+      if (beat_advance) begin
+        rob_ptr_q <= rob_ptr + 1'b1;
+      end else if (key_go) begin
+        rob_ptr_q <= rob_ptr;
+      end
+      if (key_finish) begin
+        key_busy_q <= 1'b0;
+        beat_q <= 2'd0;
+      end else if (beat_go) begin
+        key_busy_q <= 1'b1;
+        beat_q <= beat + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (key_go) begin
+      key_pos_q    <= beat_pos;
+      key_kscale_q <= beat_kscale;
+      key_vscale_q <= beat_vscale;
+    end
+  end
+
+  // COMMAND REGISTER
+  reg cmd_valid_q;
+  reg [KIND_W-1:0] cmd_kind_q;
+  reg [TAG_W-1:0] cmd_tag_q;
+  reg cmd_read_q;
+  reg cmd_clear_q;
+  reg [POS_W-1:0] cmd_pos_q;
+  reg [ROB_ADDR_W-1:0] cmd_addr_q;
+  reg [LOP_W-1:0] cmd_op_q;
+  reg cmd_half_q;
+  reg cmd_chunk_q;
+  reg cmd_last_q;
+  reg [FP32_W-1:0] cmd_kscale_q;
+  reg [FP32_W-1:0] cmd_vscale_q;
+
+  // A dropped key still clears its beats, so it is a command with no read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+      cmd_kind_q  <= KIND_DATA;
+      cmd_tag_q   <= {TAG_W{1'b0}};
+      cmd_read_q  <= 1'b0;
+      cmd_clear_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= marker_go || (beat_go && !beat_drop);
+      cmd_kind_q  <= marker_go ? head_kind : KIND_DATA;
+      cmd_tag_q   <= marker_go ? head_tag : beat_tag;
+      cmd_read_q  <= beat_go && !beat_drop;
+      cmd_clear_q <= beat_advance;
+    end
+  end
+
+  always @(posedge clk) begin
+    cmd_pos_q    <= beat_pos;
+    cmd_addr_q   <= rob_ptr;
+    cmd_op_q     <= op;
+    cmd_half_q   <= token[0];
+    cmd_chunk_q  <= chunk;
+    cmd_last_q   <= last;
+    cmd_kscale_q <= beat_kscale;
+    cmd_vscale_q <= beat_vscale;
+  end
+
+  assign cmd_valid  = cmd_valid_q;
+  assign cmd_kind   = cmd_kind_q;
+  assign cmd_tag    = cmd_tag_q;
+  assign cmd_pos    = cmd_pos_q;
+  assign cmd_read   = cmd_read_q;
+  assign cmd_addr   = cmd_addr_q;
+  assign cmd_clear  = cmd_clear_q;
+  assign cmd_op     = cmd_op_q;
+  assign cmd_half   = cmd_half_q;
+  assign cmd_chunk  = cmd_chunk_q;
+  assign cmd_last   = cmd_last_q;
+  assign cmd_kscale = cmd_kscale_q;
+  assign cmd_vscale = cmd_vscale_q;
+
+endmodule

@@ -1,0 +1,191 @@
+// Chunk assembly: reorder-buffer beats and gate commands into K or V chunks.
+module hh_kvf_lane #(
+    parameter DOT_WIDTH = 128
+) (
+    clk,
+    rst_n,
+    cmd_valid,
+    cmd_kind,
+    cmd_tag,
+    cmd_pos,
+    cmd_read,
+    cmd_op,
+    cmd_half,
+    cmd_chunk,
+    cmd_last,
+    cmd_scale,
+    rd_data,
+    out_valid,
+    out_kind,
+    out_tag,
+    out_pos,
+    out_chunk,
+    out_last,
+    out_data,
+    out_scale
+);
+
+  `include "hh_defs.vh"
+
+  localparam CHUNK_W = DOT_WIDTH * 16;
+  localparam FULL_W = 2 * KV_DATA_W;  // chunk of 128 elements, reduced builds keep its low bits
+  localparam HALF_BEAT_W = KV_DATA_W / 2;
+  localparam LOP_W = 3;
+  localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;
+  localparam [LOP_W-1:0] LOP_STORE = 3'd1;
+  localparam [LOP_W-1:0] LOP_PAIR = 3'd2;
+  localparam [LOP_W-1:0] LOP_HOLD = 3'd3;
+  localparam [LOP_W-1:0] LOP_FLUSH = 3'd4;
+  localparam [LOP_W-1:0] LOP_HALF = 3'd5;
+
+  input clk;
+  input rst_n;
+  input cmd_valid;
+  input [KIND_W-1:0] cmd_kind;
+  input [TAG_W-1:0] cmd_tag;
+  input [POS_W-1:0] cmd_pos;
+  input cmd_read;
+  input [LOP_W-1:0] cmd_op;
+  input cmd_half;
+  input cmd_chunk;
+  input cmd_last;
+  input [FP32_W-1:0] cmd_scale;
+  input [KV_DATA_W-1:0] rd_data;
+  output out_valid;
+  output [KIND_W-1:0] out_kind;
+  output [TAG_W-1:0] out_tag;
+  output [POS_W-1:0] out_pos;
+  output out_chunk;
+  output out_last;
+  output [CHUNK_W-1:0] out_data;
+  output [FP32_W-1:0] out_scale;
+
+  localparam SIDE_W = KIND_W + TAG_W + POS_W + LOP_W + 3 + FP32_W;
+
+  // COMMAND DELAY
+  // The read data is registered twice behind the command (macro, then bank select).
+  reg valid_s1;
+  reg valid_s2;
+  reg read_s1;
+  reg read_s2;
+  reg [SIDE_W-1:0] side_s1;
+  reg [SIDE_W-1:0] side_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      read_s1  <= 1'b0;
+      read_s2  <= 1'b0;
+    end else begin
+      valid_s1 <= cmd_valid;
+      valid_s2 <= valid_s1;
+      read_s1  <= cmd_read;
+      read_s2  <= read_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    side_s1 <= {cmd_kind, cmd_tag, cmd_pos, cmd_op, cmd_half, cmd_chunk, cmd_last, cmd_scale};
+    side_s2 <= side_s1;
+  end
+
+  wire [FP32_W-1:0] scale_s2 = side_s2[0+:FP32_W];
+  wire last_s2 = side_s2[FP32_W];
+  wire chunk_s2 = side_s2[FP32_W+1];
+  wire half_s2 = side_s2[FP32_W+2];
+  wire [LOP_W-1:0] op_s2 = side_s2[FP32_W+3+:LOP_W];
+  wire [POS_W-1:0] pos_s2 = side_s2[FP32_W+3+LOP_W+:POS_W];
+  wire [TAG_W-1:0] tag_s2 = side_s2[FP32_W+3+LOP_W+POS_W+:TAG_W];
+  wire [KIND_W-1:0] kind_s2 = side_s2[FP32_W+3+LOP_W+POS_W+TAG_W+:KIND_W];
+
+  // ASSEMBLY
+  reg [KV_DATA_W-1:0] low_q;
+  reg [FULL_W-1:0] pair_q;
+  reg [FULL_W-1:0] chunk;
+  reg emit;
+
+  wire data_s2 = read_s2 && (kind_s2 == KIND_DATA);
+
+  always @(*) begin
+    emit  = 1'b0;
+    chunk = {FULL_W{1'b0}};
+    case (op_s2)
+      LOP_SINGLE: begin
+        emit  = 1'b1;
+        chunk = {{KV_DATA_W{1'b0}}, rd_data};
+      end
+      LOP_PAIR: begin
+        emit  = 1'b1;
+        chunk = {rd_data, low_q};
+      end
+      LOP_FLUSH: begin
+        emit  = 1'b1;
+        chunk = pair_q;
+      end
+      LOP_HALF: begin
+        emit = 1'b1;
+        chunk = {
+          {(FULL_W - HALF_BEAT_W) {1'b0}},
+          (half_s2 ? rd_data[KV_DATA_W-1:HALF_BEAT_W] : rd_data[HALF_BEAT_W-1:0])
+        };
+      end
+      default: emit = 1'b0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (data_s2 && ((op_s2 == LOP_STORE) || (op_s2 == LOP_FLUSH))) begin
+      low_q <= rd_data;
+    end
+    if (data_s2 && (op_s2 == LOP_HOLD)) begin
+      pair_q <= {rd_data, low_q};
+    end
+  end
+
+  // OUTPUT REGISTER
+  reg out_valid_q;
+  reg [KIND_W-1:0] out_kind_q;
+  reg [TAG_W-1:0] out_tag_q;
+  reg [POS_W-1:0] out_pos_q;
+  reg out_chunk_q;
+  reg out_last_q;
+  reg [CHUNK_W-1:0] out_data_q;
+  reg [FP32_W-1:0] out_scale_q;
+
+  wire marker_s2 = valid_s2 && (kind_s2 != KIND_DATA);
+  wire emit_s2 = marker_s2 || (valid_s2 && data_s2 && emit);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_kind_q  <= KIND_DATA;
+      out_tag_q   <= {TAG_W{1'b0}};
+      out_chunk_q <= 1'b0;
+      out_last_q  <= 1'b0;
+    end else begin
+      out_valid_q <= emit_s2;
+      out_kind_q  <= kind_s2;
+      out_tag_q   <= tag_s2;
+      out_chunk_q <= chunk_s2 && !marker_s2;
+      out_last_q  <= last_s2 && !marker_s2;
+    end
+  end
+
+  // Chunk data and scale are zero outside data items.
+  always @(posedge clk) begin
+    out_pos_q   <= marker_s2 ? {POS_W{1'b0}} : pos_s2;
+    out_data_q  <= (emit_s2 && !marker_s2) ? chunk[CHUNK_W-1:0] : {CHUNK_W{1'b0}};
+    out_scale_q <= (emit_s2 && !marker_s2) ? scale_s2 : {FP32_W{1'b0}};
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_kind  = out_kind_q;
+  assign out_tag   = out_tag_q;
+  assign out_pos   = out_pos_q;
+  assign out_chunk = out_chunk_q;
+  assign out_last  = out_last_q;
+  assign out_data  = out_data_q;
+  assign out_scale = out_scale_q;
+
+endmodule

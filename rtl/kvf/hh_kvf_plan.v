@@ -1,0 +1,451 @@
+// Burst planner: checked pages into K/V bursts, scale reads and consumer items.
+module hh_kvf_plan #(
+    parameter NUM_ROWS = 8
+) (
+    clk,
+    rst_n,
+    abort_vec,
+    page_stride,
+    scale_stride,
+    seq_kvf_rec_valid,
+    kvf_rec_pop,
+    seq_kvf_rec,
+    bt_page_valid,
+    kvf_page_ready,
+    bt_page,
+    kburst_push,
+    vburst_push,
+    burst_room,
+    burst,
+    item_push,
+    item_room,
+    item,
+    sreq_push,
+    sreq_room,
+    sreq,
+    rob_free,
+    sring_free_k,
+    sring_free_v
+);
+
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
+
+  // ROB AND RECORD LAYOUTS
+  localparam ROB_ADDR_W = 9;
+  localparam ROB_CNT_W = ROB_ADDR_W + 1;
+  localparam BLEN_W = 5;
+  localparam BEAT_IDX_W = 8;  // beat within a slice of up to 32 KB
+  localparam B_TAG_LSB = 0;
+  localparam B_LEN_LSB = B_TAG_LSB + TAG_W;
+  localparam B_ROB_LSB = B_LEN_LSB + BLEN_W;
+  localparam B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
+  localparam BURST_W = B_OFFSET_LSB + ADDR_W;
+  localparam SRING_BEATS = 64;
+  localparam SRING_ADDR_W = 6;
+  localparam SRING_CNT_W = SRING_ADDR_W + 1;
+  localparam SN_W = 3;
+  localparam I_KIND_LSB = 0;
+  localparam I_TAG_LSB = I_KIND_LSB + KIND_W;
+  localparam I_TFIRST_LSB = I_TAG_LSB + TAG_W;
+  localparam I_TLAST_LSB = I_TFIRST_LSB + TOFF_W;
+  localparam I_ROB_LSB = I_TLAST_LSB + TOFF_W;
+  localparam I_KPOS_LSB = I_ROB_LSB + ROB_ADDR_W;  // START items carry the pass mode here
+  localparam ITEM_W = I_KPOS_LSB + POS_W;
+  localparam S_TAG_LSB = 0;
+  localparam S_N_LSB = S_TAG_LSB + TAG_W;
+  localparam S_RING_LSB = S_N_LSB + SN_W;
+  localparam S_OFFSET_LSB = S_RING_LSB + SRING_ADDR_W;
+  localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
+  localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W;
+  localparam MODE_W = ITEM_MODE_W + PS_W + KVH_W;
+
+  input clk;
+  input rst_n;
+  input [NUM_TAGS-1:0] abort_vec;
+  // Strides are multiples of 4 KB (pages) and 32 bytes (scales), so their low bits are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [31:0] page_stride;
+  input [31:0] scale_stride;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input seq_kvf_rec_valid;
+  output kvf_rec_pop;
+  // Only the cache layout fields of the pass record matter here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [REC_W-1:0] seq_kvf_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input bt_page_valid;
+  output kvf_page_ready;
+  input [PAGE_ENTRY_W-1:0] bt_page;
+
+  output kburst_push;
+  output vburst_push;
+  input burst_room;
+  output [BURST_W-1:0] burst;
+  output item_push;
+  input item_room;
+  output [ITEM_W-1:0] item;
+  output sreq_push;
+  input sreq_room;
+  output [SREQ_W-1:0] sreq;
+
+  input rob_free;
+  input sring_free_k;
+  input sring_free_v;
+
+  // INPUT BUFFER
+  // Two entries, so that the ready to hh_bt comes straight from a register.
+  wire page_valid;
+  wire page_ready;
+  wire [PAGE_ENTRY_W-1:0] page;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] page_count;  // fill level, seen only by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hh_fifo #(
+      .WIDTH(PAGE_ENTRY_W),
+      .DEPTH(2)
+  ) u_page_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bt_page_valid),
+      .in_ready (kvf_page_ready),
+      .in_data  (bt_page),
+      .out_valid(page_valid),
+      .out_ready(page_ready),
+      .out_data (page),
+      .count    (page_count)
+  );
+
+  // PAGE FIELDS
+  wire [KIND_W-1:0] pg_kind = page[PG_KIND_LSB+:KIND_W];
+  wire [TAG_W-1:0] pg_tag = page[PG_TAG_LSB+:TAG_W];
+  wire pg_start = (pg_kind == KIND_START);
+  wire pg_data = (pg_kind == KIND_DATA);
+
+  // PASS MODE
+  reg [MODE_W-1:0] mode_q;
+  wire [MODE_W-1:0] rec_mode = {
+    seq_kvf_rec[R_KVH_LSB+:KVH_W],
+    seq_kvf_rec[R_PS_LSB+:PS_W],
+    seq_kvf_rec[R_SMODE_LSB+:SMODE_W],
+    seq_kvf_rec[R_HD_LSB+:HD_W],
+    seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W]
+  };
+
+  // PIPELINE CONTROL
+  // Stages 1 to 4 advance together whenever the emit stage can take an item.
+  wire advance;
+  reg s1_valid_q;
+  reg s2_valid_q;
+  reg s3_valid_q;
+  reg s4_valid_q;
+
+  wire page_take = page_valid && page_ready;
+  wire page_drop = pg_data && abort_vec[pg_tag];
+  assign page_ready  = advance && (!pg_start || seq_kvf_rec_valid);
+  assign kvf_rec_pop = page_take && pg_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= {MODE_W{1'b0}};
+    end else if (kvf_rec_pop) begin
+      mode_q <= rec_mode;
+    end
+  end
+
+  wire [MODE_W-1:0] take_mode = pg_start ? rec_mode : mode_q;
+
+  // STAGE 1
+  reg  [KIND_W-1:0] kind_s1;
+  reg  [ TAG_W-1:0] tag_s1;
+  reg  [PAGE_W-1:0] page_s1;
+  reg  [TOFF_W-1:0] tfirst_s1;
+  reg  [TOFF_W-1:0] tlast_s1;
+  reg  [ POS_W-1:0] kpos_s1;
+  reg  [MODE_W-1:0] mode_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      kind_s1    <= KIND_DATA;
+      tag_s1     <= {TAG_W{1'b0}};
+      mode_s1    <= {MODE_W{1'b0}};
+    end else if (advance) begin
+      s1_valid_q <= page_take && !page_drop;
+      kind_s1    <= pg_kind;
+      tag_s1     <= pg_tag;
+      mode_s1    <= take_mode;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      page_s1   <= page[PG_PAGE_LSB+:PAGE_W];
+      tfirst_s1 <= page[PG_TFIRST_LSB+:TOFF_W];
+      tlast_s1  <= page[PG_TLAST_LSB+:TOFF_W];
+      kpos_s1   <= page[PG_KPOS_LSB+:POS_W];
+    end
+  end
+
+  // SLICE GEOMETRY
+  wire [DTYPE_W-1:0] dtype_s1 = mode_s1[0+:DTYPE_W];
+  wire [HD_W-1:0] hd_s1 = mode_s1[DTYPE_W+:HD_W];
+  wire [PS_W-1:0] ps_s1 = mode_s1[DTYPE_W+HD_W+SMODE_W+:PS_W];
+  wire [KVH_W-1:0] kvh_s1 = mode_s1[DTYPE_W+HD_W+SMODE_W+PS_W+:KVH_W];
+
+  // A token is 2^(6 + hd + bf16) bytes and a beat 2^7 bytes.
+  wire [3:0] token_log2_s1 = 4'd6 + {2'b00, hd_s1} + {3'b000, dtype_s1 == DTYPE_BF16};
+  wire [3:0] slice_log2_s1 = token_log2_s1 + 4'd4 + {2'b00, ps_s1};
+  reg [BEAT_IDX_W-1:0] beat_first;
+  reg [BEAT_IDX_W-1:0] beat_last;
+
+  always @(*) begin
+    case (token_log2_s1)
+      4'd6: begin
+        beat_first = {3'b000, tfirst_s1[TOFF_W-1:1]};
+        beat_last  = {3'b000, tlast_s1[TOFF_W-1:1]};
+      end
+      4'd7: begin
+        beat_first = {2'b00, tfirst_s1};
+        beat_last  = {2'b00, tlast_s1};
+      end
+      4'd8: begin
+        beat_first = {1'b0, tfirst_s1, 1'b0};
+        beat_last  = {1'b0, tlast_s1, 1'b1};
+      end
+      default: begin
+        beat_first = {tfirst_s1, 2'b00};
+        beat_last  = {tlast_s1, 2'b11};
+      end
+    endcase
+  end
+
+  wire [ADDR_W-1:0] kvh_offset = {{(ADDR_W - KVH_W) {1'b0}}, kvh_s1} << slice_log2_s1;
+
+  // Scale beats hold eight tokens, and a slice of scales starts on a beat.
+  wire [KVH_W+3-1:0] scale_beat = ({3'd0, kvh_s1} << (3'd1 + {1'b0, ps_s1}))
+      + {{KVH_W{1'b0}}, tfirst_s1[TOFF_W-1:3]};
+  wire [SN_W-1:0] scale_n = tlast_s1[TOFF_W-1:3] - tfirst_s1[TOFF_W-1:3];
+
+  // MULTIPLIERS
+  // Product bits above the 48-bit address are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [47:0] page_product;
+  wire [47:0] scale_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hh_kvf_mul u_page_mul (
+      .clk    (clk),
+      .enable (advance),
+      .a      (page_s1),
+      .b      ({12'd0, page_stride[31:12]}),
+      .product(page_product)
+  );
+
+  hh_kvf_mul u_scale_mul (
+      .clk    (clk),
+      .enable (advance),
+      .a      (page_s1),
+      .b      ({5'd0, scale_stride[31:5]}),
+      .product(scale_product)
+  );
+
+  // STAGES 2 AND 3
+  localparam CARRY_W = KIND_W + TAG_W + 2 * TOFF_W + POS_W + ITEM_MODE_W + 2 * BEAT_IDX_W + ADDR_W
+      + KVH_W + 3 + SN_W;
+
+  wire [CARRY_W-1:0] carry_s1 = {
+    kind_s1,
+    tag_s1,
+    tfirst_s1,
+    tlast_s1,
+    kpos_s1,
+    mode_s1[0+:ITEM_MODE_W],
+    beat_first,
+    beat_last,
+    kvh_offset,
+    scale_beat,
+    scale_n
+  };
+  reg [CARRY_W-1:0] carry_s2;
+  reg [CARRY_W-1:0] carry_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else if (advance) begin
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      carry_s2 <= carry_s1;
+      carry_s3 <= carry_s2;
+    end
+  end
+
+  // STAGE 4: SLICE AND SCALE ADDRESSES
+  wire [SN_W-1:0] scale_n_s3 = carry_s3[0+:SN_W];
+  wire [KVH_W+3-1:0] scale_beat_s3 = carry_s3[SN_W+:KVH_W+3];
+  wire [ADDR_W-1:0] kvh_offset_s3 = carry_s3[SN_W+KVH_W+3+:ADDR_W];
+  localparam CARRY4_W = CARRY_W - ADDR_W - KVH_W - 3;
+
+  reg [CARRY4_W-1:0] carry_s4;
+  reg [  ADDR_W-1:0] slice_base_s4;
+  reg [  ADDR_W-1:0] scale_offset_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else if (advance) begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      carry_s4 <= {carry_s3[CARRY_W-1:SN_W+KVH_W+3+ADDR_W], scale_n_s3};
+      slice_base_s4 <= {page_product[ADDR_W-13:0], 12'd0} + kvh_offset_s3;
+      scale_offset_s4 <= {scale_product[ADDR_W-6:0], 5'd0}
+          + {{(ADDR_W - KVH_W - 8) {1'b0}}, scale_beat_s3, 5'd0};
+    end
+  end
+
+  wire [SN_W-1:0] scale_n_s4 = carry_s4[0+:SN_W];
+  wire [BEAT_IDX_W-1:0] beat_last_s4 = carry_s4[SN_W+:BEAT_IDX_W];
+  wire [BEAT_IDX_W-1:0] beat_first_s4 = carry_s4[SN_W+BEAT_IDX_W+:BEAT_IDX_W];
+  wire [ITEM_MODE_W-1:0] mode_s4 = carry_s4[SN_W+2*BEAT_IDX_W+:ITEM_MODE_W];
+  wire [POS_W-1:0] kpos_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+:POS_W];
+  wire [TOFF_W-1:0] tlast_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+:TOFF_W];
+  wire [TOFF_W-1:0] tfirst_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+TOFF_W+:TOFF_W];
+  wire [TAG_W-1:0] tag_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+:TAG_W];
+  wire [KIND_W-1:0] kind_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+TAG_W+:KIND_W];
+
+  // STAGE 5: EMIT
+  // One burst per cycle. The first burst of a page goes out with its consumer
+  // item and scale request, so all three see the same reservation pointers.
+  reg s5_valid_q;
+  reg s5_first_q;
+  reg [KIND_W-1:0] kind_s5;
+  reg [TAG_W-1:0] tag_s5;
+  reg [TOFF_W-1:0] tfirst_s5;
+  reg [TOFF_W-1:0] tlast_s5;
+  reg [POS_W-1:0] kpos_s5;
+  reg [ITEM_MODE_W-1:0] mode_s5;
+  reg [BEAT_IDX_W-1:0] beat_s5;
+  reg [BEAT_IDX_W-1:0] beat_last_s5;
+  reg [ADDR_W-1:0] slice_base_s5;
+  reg [ADDR_W-1:0] scale_offset_s5;
+  reg [SN_W-1:0] scale_n_s5;
+
+  reg [ROB_ADDR_W-1:0] rob_alloc_q;
+  reg [ROB_CNT_W-1:0] rob_used_q;
+  reg [SRING_ADDR_W-1:0] sring_alloc_q;
+  reg [SRING_CNT_W-1:0] sring_used_k_q;
+  reg [SRING_CNT_W-1:0] sring_used_v_q;
+
+  wire s5_data = (kind_s5 == KIND_DATA);
+  wire s5_token_mode = (mode_s5[DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
+
+  // BURST SPLIT AT 4 KB
+  wire [BEAT_IDX_W-1:0] burst_end_4k = beat_s5 | {{(BEAT_IDX_W - BLEN_W) {1'b0}}, {BLEN_W{1'b1}}};
+  wire burst_ends_page = (beat_last_s5 <= burst_end_4k);
+  wire [BEAT_IDX_W-1:0] burst_end = burst_ends_page ? beat_last_s5 : burst_end_4k;
+  wire [BLEN_W-1:0] burst_len = burst_end[BLEN_W-1:0] - beat_s5[BLEN_W-1:0];
+  wire [ROB_CNT_W-1:0] burst_beats = {{(ROB_CNT_W - BLEN_W) {1'b0}}, burst_len} + 1'b1;
+  wire [ADDR_W-1:0] burst_offset = slice_base_s5 + {{(ADDR_W - BEAT_IDX_W - 7) {1'b0}}, beat_s5, 7'd0};
+
+  wire [SRING_CNT_W-1:0] scale_beats = {{(SRING_CNT_W - SN_W) {1'b0}}, scale_n_s5} + 1'b1;
+  wire rob_room = ({1'b0, rob_used_q} + {1'b0, burst_beats}) <= ROB_BEATS;
+  wire sring_room = (({1'b0, sring_used_k_q} + {1'b0, scale_beats}) <= SRING_BEATS)
+      && (({1'b0, sring_used_v_q} + {1'b0, scale_beats}) <= SRING_BEATS);
+
+  // A page whose job is aborted before its first burst is dropped whole.
+  wire s5_drop = s5_valid_q && s5_data && s5_first_q && abort_vec[tag_s5];
+  wire s5_need_item = s5_valid_q && (!s5_data || s5_first_q) && !s5_drop;
+  wire s5_need_sreq = s5_need_item && s5_data && s5_token_mode;
+  wire s5_burst = s5_valid_q && s5_data && !s5_drop;
+
+  wire s5_go = s5_valid_q && !s5_drop
+      && (!s5_need_item || item_room)
+      && (!s5_need_sreq || (sreq_room && sring_room))
+      && (!s5_burst || (burst_room && rob_room));
+  wire s5_done = s5_drop || (s5_go && (!s5_data || burst_ends_page));
+  assign advance = !s5_valid_q || s5_done;
+
+  assign kburst_push = s5_go && s5_burst;
+  assign vburst_push = s5_go && s5_burst;
+  assign burst = {burst_offset, rob_alloc_q, burst_len, tag_s5};
+
+  assign item_push = s5_go && s5_need_item;
+  assign item = {
+    (s5_data ? kpos_s5 : {{(POS_W - ITEM_MODE_W) {1'b0}}, mode_s5}),
+    rob_alloc_q,
+    tlast_s5,
+    tfirst_s5,
+    tag_s5,
+    kind_s5
+  };
+
+  assign sreq_push = s5_go && s5_need_sreq;
+  assign sreq = {scale_offset_s5, sring_alloc_q, scale_n_s5, tag_s5};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid_q <= 1'b0;
+      s5_first_q <= 1'b0;
+      kind_s5    <= KIND_DATA;
+      tag_s5     <= {TAG_W{1'b0}};
+      mode_s5    <= {ITEM_MODE_W{1'b0}};
+      beat_s5    <= {BEAT_IDX_W{1'b0}};
+    end else if (advance) begin
+      s5_valid_q <= s4_valid_q;
+      s5_first_q <= 1'b1;
+      kind_s5    <= kind_s4;
+      tag_s5     <= tag_s4;
+      mode_s5    <= mode_s4;
+      beat_s5    <= beat_first_s4;
+    end else if (s5_go) begin
+      s5_first_q <= 1'b0;
+      beat_s5    <= burst_end + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      tfirst_s5       <= tfirst_s4;
+      tlast_s5        <= tlast_s4;
+      kpos_s5         <= kpos_s4;
+      beat_last_s5    <= beat_last_s4;
+      slice_base_s5   <= slice_base_s4;
+      scale_offset_s5 <= scale_offset_s4;
+      scale_n_s5      <= scale_n_s4;
+    end
+  end
+
+  // RESERVATIONS
+  wire [  ROB_CNT_W-1:0] rob_add = kburst_push ? burst_beats : {ROB_CNT_W{1'b0}};
+  wire [SRING_CNT_W-1:0] sring_add = sreq_push ? scale_beats : {SRING_CNT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_alloc_q    <= {ROB_ADDR_W{1'b0}};
+      rob_used_q     <= {ROB_CNT_W{1'b0}};
+      sring_alloc_q  <= {SRING_ADDR_W{1'b0}};
+      sring_used_k_q <= {SRING_CNT_W{1'b0}};
+      sring_used_v_q <= {SRING_CNT_W{1'b0}};
+    end else begin
+      rob_alloc_q <= rob_alloc_q + rob_add[ROB_ADDR_W-1:0];
+      rob_used_q <= rob_used_q + rob_add - {{(ROB_CNT_W - 1) {1'b0}}, rob_free};
+      sring_alloc_q <= sring_alloc_q + sring_add[SRING_ADDR_W-1:0];
+      sring_used_k_q <= sring_used_k_q + sring_add - {{(SRING_CNT_W - 1) {1'b0}}, sring_free_k};
+      sring_used_v_q <= sring_used_v_q + sring_add - {{(SRING_CNT_W - 1) {1'b0}}, sring_free_v};
+    end
+  end
+
+endmodule

@@ -1,0 +1,449 @@
+// One K or V read port: burst issue, ID table, returns and the banked reorder buffer.
+module hh_kvf_port (
+    clk,
+    rst_n,
+    pool_base,
+    abort_vec,
+    burst_valid,
+    burst_pop,
+    burst,
+    arvalid,
+    arready,
+    araddr,
+    arid,
+    arlen,
+    rvalid,
+    rready,
+    rid,
+    rdata,
+    rresp,
+    rlast,
+    rd_en,
+    rd_addr,
+    rd_clear,
+    rd_data,
+    resident,
+    err_valid,
+    err_tag,
+    outst_tag,
+    outst
+);
+
+  `include "hh_defs.vh"
+
+  // LOCAL LAYOUTS
+  localparam ROB_ADDR_W = 9;
+  localparam NUM_BANKS = 8;
+  localparam BANK_W = 3;
+  localparam BANK_ROWS = ROB_BEATS / NUM_BANKS;
+  localparam ROW_ADDR_W = ROB_ADDR_W - BANK_W;
+  localparam BLEN_W = 5;
+  localparam OUTST_W = 6;
+  localparam B_TAG_LSB = 0;
+  localparam B_LEN_LSB = B_TAG_LSB + TAG_W;
+  localparam B_ROB_LSB = B_LEN_LSB + BLEN_W;
+  localparam B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
+  localparam BURST_W = B_OFFSET_LSB + ADDR_W;
+
+  input clk;
+  input rst_n;
+  input [ADDR_W-1:0] pool_base;
+  input [NUM_TAGS-1:0] abort_vec;
+
+  // BURSTS FROM THE PLANNER
+  input burst_valid;
+  output burst_pop;
+  input [BURST_W-1:0] burst;
+
+  // AXI READ
+  output arvalid;
+  input arready;
+  output [ADDR_W-1:0] araddr;
+  output [KV_ID_W-1:0] arid;
+  output [AXI_LEN_W-1:0] arlen;
+  input rvalid;
+  output rready;
+  input [KV_ID_W-1:0] rid;
+  input [KV_DATA_W-1:0] rdata;
+  input [1:0] rresp;
+  input rlast;
+
+  // CONSUMER READ
+  input rd_en;
+  input [ROB_ADDR_W-1:0] rd_addr;
+  input rd_clear;
+  output [KV_DATA_W-1:0] rd_data;
+  output [ROB_BEATS-1:0] resident;
+
+  // STATUS
+  output err_valid;
+  output [TAG_W-1:0] err_tag;
+  output [NUM_TAGS*OUTST_W-1:0] outst_tag;
+  output [OUTST_W-1:0] outst;
+
+  localparam WQ_DEPTH = 4;
+  localparam WQ_IDX_W = 2;
+  localparam WQ_CNT_W = 3;
+
+  genvar gi;
+  integer i;
+
+  // BURST FIELDS
+  wire [TAG_W-1:0] burst_tag = burst[B_TAG_LSB+:TAG_W];
+  wire [ADDR_W-1:0] burst_offset = burst[B_OFFSET_LSB+:ADDR_W];
+  wire [BLEN_W-1:0] burst_len = burst[B_LEN_LSB+:BLEN_W];
+  wire [ROB_ADDR_W-1:0] burst_rob = burst[B_ROB_LSB+:ROB_ADDR_W];
+
+  reg [ROB_BEATS-1:0] resident_q;
+
+  // ID FREE LIST
+  reg [KV_IDS-1:0] id_free_q;
+  reg [KV_ID_W-1:0] id_pick;
+  reg id_any;
+
+  always @(*) begin
+    id_pick = {KV_ID_W{1'b0}};
+    id_any  = 1'b0;
+    for (i = KV_IDS - 1; i >= 0; i = i - 1) begin
+      if (id_free_q[i]) begin
+        id_pick = i[KV_ID_W-1:0];
+        id_any  = 1'b1;
+      end
+    end
+  end
+
+  // ID TABLE
+  reg [TAG_W-1:0] id_tag_q[0:KV_IDS-1];
+  reg [ROB_ADDR_W-1:0] id_base_q[0:KV_IDS-1];
+  reg [BLEN_W-1:0] id_count_q[0:KV_IDS-1];
+
+  // AR REGISTER
+  reg ar_valid_q;
+  reg [ADDR_W-1:0] ar_addr_q;
+  reg [KV_ID_W-1:0] ar_id_q;
+  reg [AXI_LEN_W-1:0] ar_len_q;
+
+  // SKIP WALK
+  // A burst of an aborted job is never issued, but its reserved beats are
+  // marked resident one per cycle so that the consumer can pass them in order.
+  // Each waits until the slot's previous beat has been read out.
+  reg skip_active_q;
+  reg [ROB_ADDR_W-1:0] skip_addr_q;
+  reg [BLEN_W-1:0] skip_left_q;
+
+  wire ar_free = !ar_valid_q || arready;
+  wire skip_step = skip_active_q && !resident_q[skip_addr_q];
+  wire head_aborted = abort_vec[burst_tag];
+  wire issue = burst_valid && !skip_active_q && ar_free && id_any && !head_aborted;
+  wire skip_start = burst_valid && !skip_active_q && head_aborted;
+  wire ar_done = ar_valid_q && arready;
+
+  assign burst_pop = issue || skip_start;
+  assign arvalid   = ar_valid_q;
+  assign araddr    = ar_addr_q;
+  assign arid      = ar_id_q;
+  assign arlen     = ar_len_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_id_q    <= {KV_ID_W{1'b0}};
+    end else if (issue) begin
+      ar_valid_q <= 1'b1;
+      ar_id_q    <= id_pick;
+    end else if (ar_done) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  // The address is qualified by ar_valid_q.
+  always @(posedge clk) begin
+    if (issue) begin
+      ar_addr_q <= pool_base + burst_offset;
+      ar_len_q  <= {{(AXI_LEN_W - BLEN_W) {1'b0}}, burst_len};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_active_q <= 1'b0;
+      skip_addr_q   <= {ROB_ADDR_W{1'b0}};
+      skip_left_q   <= {BLEN_W{1'b0}};
+    end else if (skip_start) begin
+      skip_active_q <= 1'b1;
+      skip_addr_q   <= burst_rob;
+      skip_left_q   <= burst_len;
+    end else if (skip_step) begin
+      skip_addr_q <= skip_addr_q + 1'b1;
+      skip_left_q <= skip_left_q - 1'b1;
+      if (skip_left_q == {BLEN_W{1'b0}}) begin
+        skip_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // RETURNS
+  // The ID table is read straight from the port so that a beat needs one
+  // register stage before it competes for its bank. Beats of aborted jobs and
+  // error beats are written like any other, into their own slots, and the gate
+  // drops their keys.
+  wire r_take = rvalid && rready;
+  wire [TAG_W-1:0] r_tag = id_tag_q[rid];
+  wire [ROB_ADDR_W-1:0] r_addr = id_base_q[rid] + {{(ROB_ADDR_W - BLEN_W) {1'b0}}, id_count_q[rid]};
+  wire r_error = (rresp == AXI_RESP_SLVERR) || (rresp == AXI_RESP_DECERR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_free_q <= {KV_IDS{1'b1}};
+      for (i = 0; i < KV_IDS; i = i + 1) begin
+        id_tag_q[i]   <= {TAG_W{1'b0}};
+        id_base_q[i]  <= {ROB_ADDR_W{1'b0}};
+        id_count_q[i] <= {BLEN_W{1'b0}};
+      end
+    end else begin
+      if (issue) begin
+        id_free_q[id_pick]  <= 1'b0;
+        id_tag_q[id_pick]   <= burst_tag;
+        id_base_q[id_pick]  <= burst_rob;
+        id_count_q[id_pick] <= {BLEN_W{1'b0}};
+      end
+      if (r_take) begin
+        id_count_q[rid] <= id_count_q[rid] + 1'b1;
+        if (rlast) begin
+          id_free_q[rid] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Errors are reported per beat, and the top keeps only the first of a job.
+  assign err_valid = r_take && r_error;
+  assign err_tag   = r_tag;
+
+  // OUTSTANDING BURSTS
+  // The port count starts at the AR handshake. The per-tag counts start at
+  // issue, so a job end also waits for a request still being presented.
+  reg [OUTST_W-1:0] outst_tag_q[0:NUM_TAGS-1];
+  reg [OUTST_W-1:0] outst_q;
+  wire r_done = r_take && rlast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outst_q <= {OUTST_W{1'b0}};
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        outst_tag_q[i] <= {OUTST_W{1'b0}};
+      end
+    end else begin
+      case ({
+        ar_done, r_done
+      })
+        2'b10:   outst_q <= outst_q + 1'b1;
+        2'b01:   outst_q <= outst_q - 1'b1;
+        default: outst_q <= outst_q;
+      endcase
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        case ({
+          issue && (burst_tag == i[TAG_W-1:0]), r_done && (r_tag == i[TAG_W-1:0])
+        })
+          2'b10:   outst_tag_q[i] <= outst_tag_q[i] + 1'b1;
+          2'b01:   outst_tag_q[i] <= outst_tag_q[i] - 1'b1;
+          default: outst_tag_q[i] <= outst_tag_q[i];
+        endcase
+      end
+    end
+  end
+
+  assign outst = outst_q;
+  generate
+    for (gi = 0; gi < NUM_TAGS; gi = gi + 1) begin : g_outst
+      assign outst_tag[gi*OUTST_W+:OUTST_W] = outst_tag_q[gi];
+    end
+  endgenerate
+
+  // INCOMING BEAT REGISTER
+  reg in_valid_q;
+  reg [ROB_ADDR_W-1:0] in_addr_q;
+  reg [KV_DATA_W-1:0] in_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_addr_q  <= {ROB_ADDR_W{1'b0}};
+    end else begin
+      in_valid_q <= r_take;
+      in_addr_q  <= r_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      in_data_q <= rdata;
+    end
+  end
+
+  // WRITE QUEUE
+  // The consumer read owns its bank for the cycle. A write that meets it
+  // waits here. So does a write to a slot whose previous beat is still
+  // resident, because the planner hands a slot out again when K has read it,
+  // before V has. Slots are served from a rotating start so that none starves.
+  reg [WQ_DEPTH-1:0] wq_valid_q;
+  reg [ROB_ADDR_W-1:0] wq_addr_q[0:WQ_DEPTH-1];
+  reg [KV_DATA_W-1:0] wq_data_q[0:WQ_DEPTH-1];
+  reg [WQ_IDX_W-1:0] wq_start_q;
+  reg [WQ_CNT_W-1:0] wq_free;
+
+  wire [BANK_W-1:0] rd_bank = rd_addr[BANK_W-1:0];
+
+  reg wr_from_queue;
+  reg [WQ_IDX_W-1:0] wr_slot;
+  reg [WQ_IDX_W-1:0] slot_scan;
+  reg wr_valid;
+  reg [ROB_ADDR_W-1:0] wr_addr;
+  reg [KV_DATA_W-1:0] wr_data;
+  reg park;
+  reg [WQ_IDX_W-1:0] park_slot;
+
+  always @(*) begin
+    wr_from_queue = 1'b0;
+    wr_slot = {WQ_IDX_W{1'b0}};
+    for (i = WQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      slot_scan = wq_start_q + i[WQ_IDX_W-1:0];
+      if (wq_valid_q[slot_scan] && !(rd_en && (wq_addr_q[slot_scan][BANK_W-1:0] == rd_bank))
+          && !resident_q[wq_addr_q[slot_scan]]) begin
+        wr_from_queue = 1'b1;
+        wr_slot = slot_scan;
+      end
+    end
+  end
+
+  wire in_blocked = (rd_en && (in_addr_q[BANK_W-1:0] == rd_bank)) || resident_q[in_addr_q];
+
+  always @(*) begin
+    wr_valid = 1'b0;
+    wr_addr  = in_addr_q;
+    wr_data  = in_data_q;
+    park     = 1'b0;
+    if (wr_from_queue) begin
+      wr_valid = 1'b1;
+      wr_addr  = wq_addr_q[wr_slot];
+      wr_data  = wq_data_q[wr_slot];
+      park     = in_valid_q;
+    end else if (in_valid_q && !in_blocked) begin
+      wr_valid = 1'b1;
+    end else begin
+      park = in_valid_q;
+    end
+  end
+
+  // Free slot for a parked beat: the slot written this cycle counts as free.
+  reg park_found;
+  always @(*) begin
+    park_slot  = {WQ_IDX_W{1'b0}};
+    park_found = 1'b0;
+    for (i = WQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (!wq_valid_q[i] || (wr_from_queue && (wr_slot == i[WQ_IDX_W-1:0]))) begin
+        park_slot  = i[WQ_IDX_W-1:0];
+        park_found = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    wq_free = {WQ_CNT_W{1'b0}};
+    for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+      wq_free = wq_free + {{(WQ_CNT_W - 1) {1'b0}}, !wq_valid_q[i]};
+    end
+  end
+
+  // A beat accepted now may have to park behind the one in the input register.
+  assign rready = (wq_free > {{(WQ_CNT_W - 1) {1'b0}}, in_valid_q});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_valid_q <= {WQ_DEPTH{1'b0}};
+      wq_start_q <= {WQ_IDX_W{1'b0}};
+      for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+        wq_addr_q[i] <= {ROB_ADDR_W{1'b0}};
+      end
+    end else begin
+      wq_start_q <= wq_start_q + 1'b1;
+      if (wr_from_queue) begin
+        wq_valid_q[wr_slot] <= 1'b0;
+      end
+      if (park && park_found) begin
+        wq_valid_q[park_slot] <= 1'b1;
+        wq_addr_q[park_slot]  <= in_addr_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (park && park_found) begin
+      wq_data_q[park_slot] <= in_data_q;
+    end
+  end
+
+  // BANKS
+  wire [BANK_W-1:0] wr_bank = wr_addr[BANK_W-1:0];
+  wire [ROW_ADDR_W-1:0] wr_row = wr_addr[ROB_ADDR_W-1:BANK_W];
+  wire [ROW_ADDR_W-1:0] rd_row = rd_addr[ROB_ADDR_W-1:BANK_W];
+  wire [NUM_BANKS*KV_DATA_W-1:0] bank_rdata;
+  reg [BANK_W-1:0] rd_bank_s1;
+  reg [KV_DATA_W-1:0] rd_data_s2;
+
+  generate
+    for (gi = 0; gi < NUM_BANKS; gi = gi + 1) begin : g_bank
+      wire bank_rd = rd_en && (rd_bank == gi);
+      wire bank_wr = wr_valid && (wr_bank == gi);
+
+      hh_ram_sp #(
+          .DEPTH(BANK_ROWS),
+          .WIDTH(KV_DATA_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_rd || bank_wr),
+          .we   (!bank_rd),
+          .addr (bank_rd ? rd_row : wr_row),
+          .wdata(wr_data),
+          .rdata(bank_rdata[gi*KV_DATA_W+:KV_DATA_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    rd_bank_s1 <= rd_bank;
+    rd_data_s2 <= bank_rdata[rd_bank_s1*KV_DATA_W+:KV_DATA_W];
+  end
+
+  assign rd_data = rd_data_s2;
+
+  // RESIDENCY
+  // A beat is resident once written or skipped, until the consumer reads it out.
+  reg [ROB_BEATS-1:0] resident_set;
+  reg [ROB_BEATS-1:0] resident_clr;
+
+  always @(*) begin
+    resident_set = {ROB_BEATS{1'b0}};
+    resident_clr = {ROB_BEATS{1'b0}};
+    if (wr_valid) begin
+      resident_set[wr_addr] = 1'b1;
+    end
+    if (skip_step) begin
+      resident_set[skip_addr_q] = 1'b1;
+    end
+    if (rd_clear) begin
+      resident_clr[rd_addr] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resident_q <= {ROB_BEATS{1'b0}};
+    end else begin
+      resident_q <= (resident_q | resident_set) & ~resident_clr;
+    end
+  end
+
+  assign resident = resident_q;
+
+endmodule

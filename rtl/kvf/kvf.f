@@ -1,0 +1,7 @@
+rtl/kvf/hh_kvf_mul.v
+rtl/kvf/hh_kvf_plan.v
+rtl/kvf/hh_kvf_port.v
+rtl/kvf/hh_kvf_scale.v
+rtl/kvf/hh_kvf_gate.v
+rtl/kvf/hh_kvf_lane.v
+rtl/kvf/hh_kvf.v
