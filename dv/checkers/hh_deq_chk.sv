@@ -1,0 +1,206 @@
+// Bound assertions of hh_deq: latencies, query-load protocol and bank credits.
+module hh_deq_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] cmd_abort,
+    input logic        seq_deq_rec_valid,
+    input logic        deq_rec_pop,
+    input logic        deq_m_arvalid,
+    input logic        mp_deq_arready,
+    input logic [47:0] deq_m_araddr,
+    input logic [ 7:0] deq_m_arlen,
+    input logic        mp_deq_rvalid,
+    input logic        deq_q_we,
+    input logic        deq_q_bank,
+    input logic        deq_q_loaded,
+    input logic        score_bank_free,
+    input logic        kvf_k_valid,
+    input logic [ 1:0] kvf_k_kind,
+    input logic [ 1:0] kvf_k_tag,
+    input logic [23:0] kvf_k_pos,
+    input logic        kvf_k_chunk,
+    input logic        kvf_k_last,
+    input logic        kvf_v_valid,
+    input logic        kvf_v_chunk,
+    input logic        deq_k_valid,
+    input logic [ 1:0] deq_k_kind,
+    input logic [ 1:0] deq_k_tag,
+    input logic [23:0] deq_k_pos,
+    input logic        deq_k_chunk,
+    input logic        deq_k_last,
+    input logic        deq_v_valid,
+    input logic        deq_v_chunk,
+    input logic        deq_fault_valid,
+    input logic        deq_pp_valid,
+    input logic        deq_pp_in_ready,
+    input logic [ 1:0] deq_pp_tag,
+    input logic [ 1:0] deq_cur_tag_q,
+    input logic        deq_bf_valid,
+    input logic [ 1:0] deq_bank_busy,
+    input logic        deq_bank_free_ptr,
+    input logic        deq_issue_any,
+    input logic [ 1:0] deq_issue_tag,
+    input logic        mp_deq_rlast,
+    input logic [ 1:0] deq_rsp_tag
+);
+
+  `include "hh_defs.vh"
+  `include "hh_arith.vh"
+  `include "hh_pipe.vh"
+
+  localparam KIND_DATA_C = 2'd0;
+  localparam KIND_START_C = 2'd1;
+  localparam KIND_END_C = 2'd2;
+  localparam KIND_JOB_END_C = 2'd3;
+
+  // HISTORY
+  // Comparisons with earlier cycles start once the pipeline has been out of
+  // reset for its whole depth.
+  int unsigned live_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_cycles <= 0;
+    else if (live_cycles < 64) live_cycles <= live_cycles + 1;
+  end
+  wire history = (live_cycles >= 16);
+
+  // The score scale leaves the shared multiplier with the decoded elements.
+  initial begin
+    a_scale_latency : assert (DEQ_K_LAT == 1 + FP32_MUL_LAT);
+  end
+
+  // LATENCY AND ORDER
+  a_k_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) history |-> (deq_k_valid == $past(
+      kvf_k_valid, DEQ_K_LAT
+  )));
+
+  a_k_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (history && deq_k_valid) |-> (deq_k_kind == $past(
+      kvf_k_kind, DEQ_K_LAT
+  )) && (deq_k_tag == $past(
+      kvf_k_tag, DEQ_K_LAT
+  )) && (deq_k_pos == $past(
+      kvf_k_pos, DEQ_K_LAT
+  )) && (deq_k_chunk == $past(
+      kvf_k_chunk, DEQ_K_LAT
+  )) && (deq_k_last == $past(
+      kvf_k_last, DEQ_K_LAT
+  )));
+
+  a_v_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) history |-> (deq_v_valid == $past(
+      kvf_v_valid, DEQ_V_LAT
+  )) && (!deq_v_valid || (deq_v_chunk == $past(
+      kvf_v_chunk, DEQ_V_LAT
+  ))));
+
+  // PASS PARAMETERS
+  // Every START finds the parameters of its pass, loaded and in order.
+  a_start_has_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (kvf_k_valid && (kvf_k_kind == KIND_START_C)) |-> deq_pp_valid && (deq_pp_tag == kvf_k_tag));
+
+  // Keys and the END belong to the pass of the last START. A JOB_END may
+  // close a job that had no pass at all, so it is not compared.
+  a_data_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (kvf_k_valid && ((kvf_k_kind == KIND_DATA_C) || (kvf_k_kind == KIND_END_C))) |->
+      (kvf_k_tag == deq_cur_tag_q));
+
+  a_pass_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_q_loaded |-> deq_pp_in_ready);
+
+  // QUERY BANKS
+  a_bank_free_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    score_bank_free |-> deq_bank_busy[deq_bank_free_ptr]);
+
+  a_write_taken_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_q_we |-> deq_bank_busy[deq_q_bank]);
+
+  // M PORT
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) mp_deq_rvalid |-> deq_bf_valid);
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_m_arvalid && !mp_deq_arready) |=> deq_m_arvalid && $stable(
+      deq_m_araddr
+  ) && $stable(
+      deq_m_arlen
+  ));
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_m_arvalid |-> (deq_m_araddr[4:0] == 5'd0) && (deq_m_arlen <= 8'd15) &&
+      ({1'b0, deq_m_araddr[11:5]} + {1'b0, deq_m_arlen[6:0]} < 9'd128));
+
+  a_no_read_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_issue_any |-> !cmd_abort[deq_issue_tag]);
+
+  // READS PER TAG
+  // A job's JOB_END passes only once none of its reads is outstanding here:
+  // every pass credit waits for the reads of its pass.
+  int unsigned outstanding[4];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 4; t++) outstanding[t] <= 0;
+    end else begin
+      for (int t = 0; t < 4; t++) begin
+        outstanding[t] <= outstanding[t] + (deq_issue_any && (deq_issue_tag == 2'(t))) -
+            (mp_deq_rvalid && mp_deq_rlast && (deq_rsp_tag == 2'(t)));
+      end
+    end
+  end
+
+  a_job_end_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (kvf_k_valid && (kvf_k_kind == KIND_JOB_END_C)) |-> (outstanding[kvf_k_tag] == 0));
+
+  // CREDITS
+  // Credits never run ahead of the records taken.
+  int unsigned pops;
+  int unsigned credits;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pops    <= 0;
+      credits <= 0;
+    end else begin
+      pops    <= pops + deq_rec_pop;
+      credits <= credits + deq_q_loaded;
+    end
+  end
+
+  a_credit_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_q_loaded |-> (credits < pops));
+
+  a_pop_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rec_pop |-> seq_deq_rec_valid);
+
+  // KNOWN CONTROL
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        deq_m_arvalid,
+        deq_q_we,
+        deq_q_loaded,
+        deq_k_valid,
+        deq_v_valid,
+        deq_fault_valid,
+        deq_rec_pop
+      }
+  ));
+
+endmodule
+
+bind hh_deq hh_deq_chk u_chk (
+    .*,
+    .deq_pp_tag       (deq_pp_out[1:0]),
+    .deq_bf_valid     (u_qload.deq_bf_valid),
+    .deq_bank_busy    (u_qload.deq_bank_busy_q),
+    .deq_bank_free_ptr(u_qload.deq_bank_free_ptr_q),
+    .deq_issue_any    (u_qload.deq_issue_any),
+    .deq_issue_tag    (u_qload.deq_cur_tag_q),
+    .deq_rsp_tag      (u_qload.deq_rsp_tag)
+);

@@ -1,0 +1,130 @@
+// Bound assertions of hh_score: latency, marker order, records and query-bank use.
+module hh_score_chk #(
+    parameter NUM_ROWS = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                seq_score_rec_valid,
+    input logic                score_rec_pop,
+    input logic                deq_q_we,
+    input logic                deq_q_bank,
+    input logic                score_bank_free,
+    input logic                deq_k_valid,
+    input logic [         1:0] deq_k_kind,
+    input logic [         1:0] deq_k_tag,
+    input logic                deq_k_chunk,
+    input logic                deq_k_last,
+    input logic                score_valid,
+    input logic [         1:0] score_kind,
+    input logic [         1:0] score_tag,
+    input logic [NUM_ROWS-1:0] score_attend,
+    input logic                score_bank_q,
+    input logic                score_bank_next_q,
+    input logic [NUM_ROWS-1:0] score_rows_q
+);
+
+  `include "hh_pipe.vh"
+
+  localparam logic [1:0] KIND_DATA_C = 2'd0;
+  localparam logic [1:0] KIND_START_C = 2'd1;
+  localparam logic [1:0] KIND_END_C = 2'd2;
+
+  wire in_data = deq_k_valid && (deq_k_kind == KIND_DATA_C);
+  wire in_start = deq_k_valid && (deq_k_kind == KIND_START_C);
+  wire in_end = deq_k_valid && (deq_k_kind == KIND_END_C);
+  wire in_out = deq_k_valid && (!in_data || deq_k_last);
+
+  // HISTORY
+  // Every input item is delayed by SCORE_LAT here. Comparisons start once the
+  // pipeline has been out of reset for its whole depth.
+  int unsigned live_cycles;
+  logic [4:0] delayed[SCORE_LAT];  // {item leaves, kind, tag}
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_cycles <= 0;
+    else if (live_cycles < 64) live_cycles <= live_cycles + 1;
+  end
+  always_ff @(posedge clk) begin
+    delayed[0] <= {in_out, deq_k_kind, deq_k_tag};
+    for (int t = 1; t < SCORE_LAT; t++) delayed[t] <= delayed[t-1];
+  end
+  wire history = (live_cycles >= 16);
+  wire [4:0] expected = delayed[SCORE_LAT-1];
+
+  // LATENCY AND MARKERS
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) history |-> (score_valid == expected[4]));
+
+  a_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (history && score_valid) |-> ({score_kind, score_tag} == expected[3:0]));
+
+  a_marker_attends_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (score_valid && (score_kind != KIND_DATA_C)) |-> (score_attend == '0));
+
+  a_attend_active_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    score_valid |-> ((score_attend & ~score_rows_q) == '0));
+
+  // CHUNK ORDER
+  // A second chunk follows the first chunk of its key, with nothing between.
+  logic open_key;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_key <= 1'b0;
+    else if (deq_k_valid) open_key <= in_data && !deq_k_last;
+  end
+
+  a_chunk_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_k_valid |-> (open_key == (in_data && deq_k_chunk)));
+
+  // RECORDS AND BANKS
+  a_start_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> seq_score_rec_valid);
+
+  a_pop_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) score_rec_pop == in_start);
+
+  a_free_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) history |-> (score_bank_free == $past(
+      in_end
+  )));
+
+  // Between its START and its END a pass reads its bank, which is never written then.
+  logic in_pass;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_pass <= 1'b0;
+    else if (in_start) in_pass <= 1'b1;
+    else if (in_end) in_pass <= 1'b0;
+  end
+
+  a_no_write_to_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_q_we && (in_pass || in_start)) |->
+      (deq_q_bank != (in_start ? score_bank_next_q : score_bank_q)));
+
+  // The entry gate holds the next START until the previous pass has left
+  // the datapath, so the outputs of a pass never meet the next record.
+  int unsigned since_end;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_end <= 1000;
+    else if (in_end) since_end <= 0;
+    else if (since_end < 1000) since_end <= since_end + 1;
+  end
+
+  a_pass_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> (since_end >= SCORE_LAT));
+
+  a_pass_nesting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (in_start |-> !in_pass) and (in_end |-> in_pass) and (in_data |-> in_pass));
+
+  // KNOWN CONTROL
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {score_valid, score_bank_free, score_rec_pop}
+  ));
+
+endmodule
+
+bind hh_score hh_score_chk #(.NUM_ROWS(NUM_ROWS)) u_chk (.*);

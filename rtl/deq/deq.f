@@ -1,0 +1,3 @@
+rtl/deq/hh_deq_elem.v
+rtl/deq/hh_deq_qload.v
+rtl/deq/hh_deq.v

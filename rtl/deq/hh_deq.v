@@ -1,0 +1,458 @@
+// Query load, cache element decode, score and V scales, non-finite flags.
+module hh_deq #(
+    parameter NUM_ROWS  = 8,
+    parameter DOT_WIDTH = 128
+) (
+    clk,
+    rst_n,
+    cmd_abort,
+    seq_deq_rec_valid,
+    deq_rec_pop,
+    seq_deq_rec,
+    deq_m_arvalid,
+    mp_deq_arready,
+    deq_m_araddr,
+    deq_m_arlen,
+    mp_deq_rvalid,
+    mp_deq_rdata,
+    mp_deq_rresp,
+    mp_deq_rlast,
+    deq_q_we,
+    deq_q_bank,
+    deq_q_row,
+    deq_q_beat,
+    deq_q_data,
+    deq_q_nonfinite,
+    deq_q_loaded,
+    score_bank_free,
+    kvf_k_valid,
+    kvf_k_kind,
+    kvf_k_tag,
+    kvf_k_pos,
+    kvf_k_chunk,
+    kvf_k_last,
+    kvf_k_data,
+    kvf_k_scale,
+    kvf_v_valid,
+    kvf_v_chunk,
+    kvf_v_data,
+    kvf_v_scale,
+    deq_k_valid,
+    deq_k_kind,
+    deq_k_tag,
+    deq_k_pos,
+    deq_k_chunk,
+    deq_k_last,
+    deq_k_elem,
+    deq_k_scale,
+    deq_k_nonfinite,
+    deq_v_valid,
+    deq_v_chunk,
+    deq_v_elem,
+    deq_v_scale,
+    deq_v_nonfinite,
+    deq_fault_valid,
+    deq_fault_tag,
+    deq_fault_code
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The include files hold the constants of every unit.
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
+  `include "hh_arith.vh"
+  `include "hh_pipe.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input [NUM_TAGS-1:0] cmd_abort;
+
+  // PASS RECORDS
+  input seq_deq_rec_valid;
+  output deq_rec_pop;
+  input [REC_W-1:0] seq_deq_rec;
+
+  // M PORT
+  output deq_m_arvalid;
+  input mp_deq_arready;
+  output [ADDR_W-1:0] deq_m_araddr;
+  output [AXI_LEN_W-1:0] deq_m_arlen;
+  input mp_deq_rvalid;
+  input [M_DATA_W-1:0] mp_deq_rdata;
+  input [1:0] mp_deq_rresp;
+  input mp_deq_rlast;
+
+  // QUERY LOAD
+  output deq_q_we;
+  output deq_q_bank;
+  output [ROW_W-1:0] deq_q_row;
+  output [QBEAT_W-1:0] deq_q_beat;
+  output [M_DATA_W-1:0] deq_q_data;
+  output deq_q_nonfinite;
+  output deq_q_loaded;
+  input score_bank_free;
+
+  // KEYS AND VALUES IN
+  input kvf_k_valid;
+  input [KIND_W-1:0] kvf_k_kind;
+  input [TAG_W-1:0] kvf_k_tag;
+  input [POS_W-1:0] kvf_k_pos;
+  input kvf_k_chunk;
+  input kvf_k_last;
+  input [DOT_WIDTH*16-1:0] kvf_k_data;
+  input [FP32_W-1:0] kvf_k_scale;
+  input kvf_v_valid;
+  input kvf_v_chunk;
+  input [DOT_WIDTH*16-1:0] kvf_v_data;
+  input [FP32_W-1:0] kvf_v_scale;
+
+  // DECODED KEYS AND VALUES OUT
+  output deq_k_valid;
+  output [KIND_W-1:0] deq_k_kind;
+  output [TAG_W-1:0] deq_k_tag;
+  output [POS_W-1:0] deq_k_pos;
+  output deq_k_chunk;
+  output deq_k_last;
+  output [DOT_WIDTH*DEC_W-1:0] deq_k_elem;
+  output [FP32_W-1:0] deq_k_scale;
+  output deq_k_nonfinite;
+  output deq_v_valid;
+  output deq_v_chunk;
+  output [DOT_WIDTH*DEC_W-1:0] deq_v_elem;
+  output [FP32_W-1:0] deq_v_scale;
+  output deq_v_nonfinite;
+
+  // FAULTS
+  output deq_fault_valid;
+  output [TAG_W-1:0] deq_fault_tag;
+  output [CODE_W-1:0] deq_fault_code;
+
+  // PASS PARAMETER RECORD
+  localparam PP_TAG_LSB = 0;
+  localparam PP_DTYPE_LSB = PP_TAG_LSB + TAG_W;
+  localparam PP_SMODE_LSB = PP_DTYPE_LSB + DTYPE_W;
+  localparam PP_SMSCALE_LSB = PP_SMODE_LSB + SMODE_W;
+  localparam PP_KSCALE_LSB = PP_SMSCALE_LSB + FP32_W;
+  localparam PP_VSCALE_LSB = PP_KSCALE_LSB + FP32_W;
+  localparam PP_W = PP_VSCALE_LSB + FP32_W;
+  // Passes loaded but not yet started: at most one per query bank.
+  localparam PP_DEPTH = 2;
+  localparam ELEM_RAW_W = 16;
+
+  // QUERY LOADER OUTPUTS
+  wire [TAG_W-1:0] deq_ld_tag;
+  wire [DTYPE_W-1:0] deq_ld_dtype;
+  wire [SMODE_W-1:0] deq_ld_smode;
+  wire [FP32_W-1:0] deq_ld_smscale;
+  wire [FP32_W-1:0] deq_ld_kscale;
+  wire [FP32_W-1:0] deq_ld_vscale;
+
+  // PASS PARAMETER FIFO
+  wire [PP_W-1:0] deq_pp_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire deq_pp_in_ready;
+  wire deq_pp_valid;
+  wire [$clog2(PP_DEPTH+1)-1:0] deq_pp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire deq_k_start = kvf_k_valid && (kvf_k_kind == KIND_START);
+
+  // CURRENT PASS
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  reg [TAG_W-1:0] deq_cur_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [DTYPE_W-1:0] deq_cur_dtype_q;
+  reg [SMODE_W-1:0] deq_cur_smode_q;
+  reg [FP32_W-1:0] deq_cur_smscale_q;
+  reg [FP32_W-1:0] deq_cur_kscale_q;
+  reg [FP32_W-1:0] deq_cur_vscale_q;
+
+  // K PIPELINE
+  reg deq_k_valid_s1;
+  reg [KIND_W-1:0] deq_k_kind_s1;
+  reg [TAG_W-1:0] deq_k_tag_s1;
+  reg [POS_W-1:0] deq_k_pos_s1;
+  reg deq_k_chunk_s1;
+  reg deq_k_last_s1;
+  reg [DTYPE_W-1:0] deq_k_dtype_s1;
+  reg [DOT_WIDTH*ELEM_RAW_W-1:0] deq_k_raw_s1;
+  reg [FP32_W-1:0] deq_k_smscale_s1;
+  reg [FP32_W-1:0] deq_k_kscale_s1;
+  reg deq_k_valid_s2;
+  reg [KIND_W-1:0] deq_k_kind_s2;
+  reg [TAG_W-1:0] deq_k_tag_s2;
+  reg [POS_W-1:0] deq_k_pos_s2;
+  reg deq_k_chunk_s2;
+  reg deq_k_last_s2;
+  reg [DOT_WIDTH*DEC_W-1:0] deq_k_elem_s2;
+  reg deq_k_nonfinite_s2;
+  reg deq_k_valid_s3;
+  reg [KIND_W-1:0] deq_k_kind_s3;
+  reg [TAG_W-1:0] deq_k_tag_s3;
+  reg [POS_W-1:0] deq_k_pos_s3;
+  reg deq_k_chunk_s3;
+  reg deq_k_last_s3;
+  reg [DOT_WIDTH*DEC_W-1:0] deq_k_elem_s3;
+  reg deq_k_nonfinite_s3;
+
+  // V PIPELINE
+  reg deq_v_valid_s1;
+  reg deq_v_chunk_s1;
+  reg [DTYPE_W-1:0] deq_v_dtype_s1;
+  reg [DOT_WIDTH*ELEM_RAW_W-1:0] deq_v_raw_s1;
+  reg [FP32_W-1:0] deq_v_scale_s1;
+  reg deq_v_valid_s2;
+  reg deq_v_chunk_s2;
+  reg [DOT_WIDTH*DEC_W-1:0] deq_v_elem_s2;
+  reg [FP32_W-1:0] deq_v_scale_s2;
+  reg deq_v_nonfinite_s2;
+  reg deq_v_valid_s3;
+  reg deq_v_chunk_s3;
+  reg [DOT_WIDTH*DEC_W-1:0] deq_v_elem_s3;
+  reg [FP32_W-1:0] deq_v_scale_s3;
+  reg deq_v_nonfinite_s3;
+
+  // QUERY AND SCALE-TABLE LOAD
+  hh_deq_qload #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_qload (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_abort        (cmd_abort),
+      .seq_deq_rec_valid(seq_deq_rec_valid),
+      .deq_rec_pop      (deq_rec_pop),
+      .seq_deq_rec      (seq_deq_rec),
+      .deq_m_arvalid    (deq_m_arvalid),
+      .mp_deq_arready   (mp_deq_arready),
+      .deq_m_araddr     (deq_m_araddr),
+      .deq_m_arlen      (deq_m_arlen),
+      .mp_deq_rvalid    (mp_deq_rvalid),
+      .mp_deq_rdata     (mp_deq_rdata),
+      .mp_deq_rresp     (mp_deq_rresp),
+      .mp_deq_rlast     (mp_deq_rlast),
+      .deq_q_we         (deq_q_we),
+      .deq_q_bank       (deq_q_bank),
+      .deq_q_row        (deq_q_row),
+      .deq_q_beat       (deq_q_beat),
+      .deq_q_data       (deq_q_data),
+      .deq_q_nonfinite  (deq_q_nonfinite),
+      .deq_q_loaded     (deq_q_loaded),
+      .score_bank_free  (score_bank_free),
+      .deq_ld_tag       (deq_ld_tag),
+      .deq_ld_dtype     (deq_ld_dtype),
+      .deq_ld_smode     (deq_ld_smode),
+      .deq_ld_smscale   (deq_ld_smscale),
+      .deq_ld_kscale    (deq_ld_kscale),
+      .deq_ld_vscale    (deq_ld_vscale),
+      .deq_fault_valid  (deq_fault_valid),
+      .deq_fault_tag    (deq_fault_tag),
+      .deq_fault_code   (deq_fault_code)
+  );
+
+  // PASS PARAMETERS IN START ORDER
+  hh_fifo #(
+      .WIDTH(PP_W),
+      .DEPTH(PP_DEPTH)
+  ) u_pass_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(deq_q_loaded),
+      .in_ready(deq_pp_in_ready),
+      .in_data({
+        deq_ld_vscale, deq_ld_kscale, deq_ld_smscale, deq_ld_smode, deq_ld_dtype, deq_ld_tag
+      }),
+      .out_valid(deq_pp_valid),
+      .out_ready(deq_k_start),
+      .out_data(deq_pp_out),
+      .count(deq_pp_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_cur_tag_q     <= {TAG_W{1'b0}};
+      deq_cur_dtype_q   <= DTYPE_BF16;
+      deq_cur_smode_q   <= SMODE_NONE;
+      deq_cur_smscale_q <= FP32_ONE;
+      deq_cur_kscale_q  <= FP32_ONE;
+      deq_cur_vscale_q  <= FP32_ONE;
+    end else if (deq_k_start) begin
+      deq_cur_tag_q     <= deq_pp_out[PP_TAG_LSB+:TAG_W];
+      deq_cur_dtype_q   <= deq_pp_out[PP_DTYPE_LSB+:DTYPE_W];
+      deq_cur_smode_q   <= deq_pp_out[PP_SMODE_LSB+:SMODE_W];
+      deq_cur_smscale_q <= deq_pp_out[PP_SMSCALE_LSB+:FP32_W];
+      deq_cur_kscale_q  <= deq_pp_out[PP_KSCALE_LSB+:FP32_W];
+      deq_cur_vscale_q  <= deq_pp_out[PP_VSCALE_LSB+:FP32_W];
+    end
+  end
+
+  // SCALE OPERANDS
+  reg [FP32_W-1:0] deq_k_scale_sel;
+  reg [FP32_W-1:0] deq_v_scale_sel;
+  always @(*) begin
+    case (deq_cur_smode_q)
+      SMODE_HEAD: begin
+        deq_k_scale_sel = deq_cur_kscale_q;
+        deq_v_scale_sel = deq_cur_vscale_q;
+      end
+      SMODE_TOKEN: begin
+        deq_k_scale_sel = kvf_k_scale;
+        deq_v_scale_sel = kvf_v_scale;
+      end
+      default: begin
+        deq_k_scale_sel = FP32_ONE;
+        deq_v_scale_sel = FP32_ONE;
+      end
+    endcase
+  end
+
+  // K STAGE 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_k_valid_s1 <= 1'b0;
+      deq_k_kind_s1  <= KIND_DATA;
+    end else begin
+      deq_k_valid_s1 <= kvf_k_valid;
+      deq_k_kind_s1  <= kvf_k_kind;
+    end
+  end
+
+  always @(posedge clk) begin
+    deq_k_tag_s1     <= kvf_k_tag;
+    deq_k_pos_s1     <= kvf_k_pos;
+    deq_k_chunk_s1   <= kvf_k_chunk;
+    deq_k_last_s1    <= kvf_k_last;
+    deq_k_dtype_s1   <= deq_cur_dtype_q;
+    deq_k_raw_s1     <= kvf_k_data;
+    deq_k_smscale_s1 <= deq_cur_smscale_q;
+    deq_k_kscale_s1  <= deq_k_scale_sel;
+  end
+
+  // V STAGE 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_v_valid_s1 <= 1'b0;
+    end else begin
+      deq_v_valid_s1 <= kvf_v_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    deq_v_chunk_s1 <= kvf_v_chunk;
+    deq_v_dtype_s1 <= deq_cur_dtype_q;
+    deq_v_raw_s1   <= kvf_v_data;
+    deq_v_scale_s1 <= deq_v_scale_sel;
+  end
+
+  // ELEMENT DECODE
+  wire [DOT_WIDTH*DEC_W-1:0] deq_k_dec;
+  wire [DOT_WIDTH-1:0] deq_k_dec_nonfinite;
+  wire [DOT_WIDTH*DEC_W-1:0] deq_v_dec;
+  wire [DOT_WIDTH-1:0] deq_v_dec_nonfinite;
+
+  genvar i;
+  generate
+    for (i = 0; i < DOT_WIDTH; i = i + 1) begin : g_elem
+      wire [ELEM_RAW_W-1:0] k_raw = (deq_k_dtype_s1 == DTYPE_BF16) ?
+          deq_k_raw_s1[i*ELEM_RAW_W+:ELEM_RAW_W] : {8'd0, deq_k_raw_s1[i*8+:8]};
+      wire [ELEM_RAW_W-1:0] v_raw = (deq_v_dtype_s1 == DTYPE_BF16) ?
+          deq_v_raw_s1[i*ELEM_RAW_W+:ELEM_RAW_W] : {8'd0, deq_v_raw_s1[i*8+:8]};
+
+      hh_deq_elem u_k_elem (
+          .dtype    (deq_k_dtype_s1),
+          .raw      (k_raw),
+          .elem     (deq_k_dec[i*DEC_W+:DEC_W]),
+          .nonfinite(deq_k_dec_nonfinite[i])
+      );
+
+      hh_deq_elem u_v_elem (
+          .dtype    (deq_v_dtype_s1),
+          .raw      (v_raw),
+          .elem     (deq_v_dec[i*DEC_W+:DEC_W]),
+          .nonfinite(deq_v_dec_nonfinite[i])
+      );
+    end
+  endgenerate
+
+  // SCALE FLAGS
+  // A non-finite softmax scale flags the rows, in hh_score, not the keys.
+  wire deq_k_scale_nonfinite_s1 = &deq_k_kscale_s1[30:23];
+  wire deq_v_scale_nonfinite_s1 = &deq_v_scale_s1[30:23];
+
+  // K STAGES 2 AND 3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_k_valid_s2 <= 1'b0;
+      deq_k_kind_s2  <= KIND_DATA;
+      deq_k_valid_s3 <= 1'b0;
+      deq_k_kind_s3  <= KIND_DATA;
+    end else begin
+      deq_k_valid_s2 <= deq_k_valid_s1;
+      deq_k_kind_s2  <= deq_k_kind_s1;
+      deq_k_valid_s3 <= deq_k_valid_s2;
+      deq_k_kind_s3  <= deq_k_kind_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    deq_k_tag_s2       <= deq_k_tag_s1;
+    deq_k_pos_s2       <= deq_k_pos_s1;
+    deq_k_chunk_s2     <= deq_k_chunk_s1;
+    deq_k_last_s2      <= deq_k_last_s1;
+    deq_k_elem_s2      <= deq_k_dec;
+    deq_k_nonfinite_s2 <= (|deq_k_dec_nonfinite) || deq_k_scale_nonfinite_s1;
+    deq_k_tag_s3       <= deq_k_tag_s2;
+    deq_k_pos_s3       <= deq_k_pos_s2;
+    deq_k_chunk_s3     <= deq_k_chunk_s2;
+    deq_k_last_s3      <= deq_k_last_s2;
+    deq_k_elem_s3      <= deq_k_elem_s2;
+    deq_k_nonfinite_s3 <= deq_k_nonfinite_s2;
+  end
+
+  // V STAGES 2 AND 3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_v_valid_s2 <= 1'b0;
+      deq_v_valid_s3 <= 1'b0;
+    end else begin
+      deq_v_valid_s2 <= deq_v_valid_s1;
+      deq_v_valid_s3 <= deq_v_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    deq_v_chunk_s2     <= deq_v_chunk_s1;
+    deq_v_elem_s2      <= deq_v_dec;
+    deq_v_scale_s2     <= deq_v_scale_s1;
+    deq_v_nonfinite_s2 <= (|deq_v_dec_nonfinite) || deq_v_scale_nonfinite_s1;
+    deq_v_chunk_s3     <= deq_v_chunk_s2;
+    deq_v_elem_s3      <= deq_v_elem_s2;
+    deq_v_scale_s3     <= deq_v_scale_s2;
+    deq_v_nonfinite_s3 <= deq_v_nonfinite_s2;
+  end
+
+  // SCORE SCALE
+  // The product of the softmax scale and the key's K scale, two stages.
+  hh_fp32_mul u_score_scale (
+      .clk(clk),
+      .a  (deq_k_smscale_s1),
+      .b  (deq_k_kscale_s1),
+      .p  (deq_k_scale)
+  );
+
+  // OUTPUTS
+  assign deq_k_valid     = deq_k_valid_s3;
+  assign deq_k_kind      = deq_k_kind_s3;
+  assign deq_k_tag       = deq_k_tag_s3;
+  assign deq_k_pos       = deq_k_pos_s3;
+  assign deq_k_chunk     = deq_k_chunk_s3;
+  assign deq_k_last      = deq_k_last_s3;
+  assign deq_k_elem      = deq_k_elem_s3;
+  assign deq_k_nonfinite = deq_k_nonfinite_s3;
+
+  assign deq_v_valid     = deq_v_valid_s3;
+  assign deq_v_chunk     = deq_v_chunk_s3;
+  assign deq_v_elem      = deq_v_elem_s3;
+  assign deq_v_scale     = deq_v_scale_s3;
+  assign deq_v_nonfinite = deq_v_nonfinite_s3;
+
+endmodule

@@ -1,0 +1,477 @@
+// Query and scale-table loader: M-port reads into the score query banks.
+module hh_deq_qload #(
+    parameter NUM_ROWS = 8
+) (
+    clk,
+    rst_n,
+    cmd_abort,
+    seq_deq_rec_valid,
+    deq_rec_pop,
+    seq_deq_rec,
+    deq_m_arvalid,
+    mp_deq_arready,
+    deq_m_araddr,
+    deq_m_arlen,
+    mp_deq_rvalid,
+    mp_deq_rdata,
+    mp_deq_rresp,
+    mp_deq_rlast,
+    deq_q_we,
+    deq_q_bank,
+    deq_q_row,
+    deq_q_beat,
+    deq_q_data,
+    deq_q_nonfinite,
+    deq_q_loaded,
+    score_bank_free,
+    deq_ld_tag,
+    deq_ld_dtype,
+    deq_ld_smode,
+    deq_ld_smscale,
+    deq_ld_kscale,
+    deq_ld_vscale,
+    deq_fault_valid,
+    deq_fault_tag,
+    deq_fault_code
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The include files hold the constants of every unit.
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input [NUM_TAGS-1:0] cmd_abort;
+
+  // PASS RECORDS
+  input seq_deq_rec_valid;
+  output deq_rec_pop;
+  input [REC_W-1:0] seq_deq_rec;
+
+  // M PORT
+  output deq_m_arvalid;
+  input mp_deq_arready;
+  output [ADDR_W-1:0] deq_m_araddr;
+  output [AXI_LEN_W-1:0] deq_m_arlen;
+  input mp_deq_rvalid;
+  input [M_DATA_W-1:0] mp_deq_rdata;
+  input [1:0] mp_deq_rresp;
+  input mp_deq_rlast;
+
+  // QUERY BANK WRITES
+  output deq_q_we;
+  output deq_q_bank;
+  output [ROW_W-1:0] deq_q_row;
+  output [QBEAT_W-1:0] deq_q_beat;
+  output [M_DATA_W-1:0] deq_q_data;
+  output deq_q_nonfinite;
+  output deq_q_loaded;
+  input score_bank_free;
+
+  // PASS PARAMETERS, VALID WITH deq_q_loaded
+  output [TAG_W-1:0] deq_ld_tag;
+  output [DTYPE_W-1:0] deq_ld_dtype;
+  output [SMODE_W-1:0] deq_ld_smode;
+  output [FP32_W-1:0] deq_ld_smscale;
+  output [FP32_W-1:0] deq_ld_kscale;
+  output [FP32_W-1:0] deq_ld_vscale;
+
+  // FAULTS
+  output deq_fault_valid;
+  output [TAG_W-1:0] deq_fault_tag;
+  output [CODE_W-1:0] deq_fault_code;
+
+  // LOCAL SIZES
+  // A pass issues one burst per active row plus one scale-table beat.
+  localparam BURST_DEPTH = 16;
+  localparam BURST_CNT_W = 5;
+  localparam ROWCNT_W = ROW_W + 1;
+  localparam SEL_W = 2;  // scale pair within a 32-byte beat
+  localparam BURST_W = 1 + 1 + SEL_W + ROW_W;
+  localparam BF_ROW_LSB = 0;
+  localparam BF_SEL_LSB = BF_ROW_LSB + ROW_W;
+  localparam BF_SCALE_BIT = BF_SEL_LSB + SEL_W;
+  localparam BF_SLOT_BIT = BF_SCALE_BIT + 1;
+  localparam integer LAST_ROW = NUM_ROWS - 1;
+  localparam BF16_PER_BEAT = M_DATA_W / BF16_W;
+
+  // ISSUE STATES
+  localparam ST_IDLE = 1'b0;
+  localparam ST_ISSUE = 1'b1;
+
+  // RECORD FIELDS
+  wire [TAG_W-1:0] rec_tag = seq_deq_rec[R_TAG_LSB+:TAG_W];
+  wire [JOB_TYPE_W-1:0] rec_type = seq_deq_rec[R_TYPE_LSB+:JOB_TYPE_W];
+  wire [DTYPE_W-1:0] rec_dtype = seq_deq_rec[R_DTYPE_LSB+:DTYPE_W];
+  wire [SMODE_W-1:0] rec_smode = seq_deq_rec[R_SMODE_LSB+:SMODE_W];
+  wire [HD_W-1:0] rec_hd = seq_deq_rec[R_HD_LSB+:HD_W];
+  wire rec_empty = seq_deq_rec[R_EMPTY_BIT];
+  wire [NUM_ROWS-1:0] rec_rows = seq_deq_rec[R_ROWS_LSB+:NUM_ROWS];
+  wire [FP32_W-1:0] rec_smscale = seq_deq_rec[R_SMSCALE_LSB+:FP32_W];
+  wire [ADDR_W-1:0] rec_qaddr = seq_deq_rec[R_QADDR_LSB+:ADDR_W];
+  wire [ADDR_W-1:3] rec_aux = seq_deq_rec[R_AUX_LSB+3+:ADDR_W-3];
+
+  // ISSUE STATE
+  reg deq_live_q;  // no record is taken in reset
+  reg deq_state_q;
+  reg deq_bank_next_q;
+  reg [1:0] deq_bank_busy_q;
+  reg deq_bank_free_ptr_q;
+  reg deq_cur_slot_q;
+  reg [TAG_W-1:0] deq_cur_tag_q;
+  reg [HD_W-1:0] deq_cur_hd_q;
+  reg [NUM_ROWS-1:0] deq_cur_rows_q;
+  reg [ADDR_W-1:0] deq_cur_qaddr_q;
+  reg [ADDR_W-1:3] deq_cur_aux_q;  // scale pair address
+  reg deq_cur_scale_due_q;
+  reg [ROWCNT_W-1:0] deq_cur_row_q;
+  reg [NUM_TAGS-1:0] deq_err_seen_q;
+
+  // AR REGISTER
+  reg deq_arvalid_q;
+  reg [ADDR_W-1:0] deq_araddr_q;
+  reg [AXI_LEN_W-1:0] deq_arlen_q;
+
+  // PASS SLOTS
+  reg [1:0] deq_slot_valid_q;
+  reg [1:0] deq_slot_closed_q;
+  reg deq_slot_wr_q;
+  reg deq_slot_rd_q;
+  reg [TAG_W-1:0] deq_slot_tag_q[0:1];
+  reg deq_slot_bank_q[0:1];
+  reg [DTYPE_W-1:0] deq_slot_dtype_q[0:1];
+  reg [SMODE_W-1:0] deq_slot_smode_q[0:1];
+  reg [FP32_W-1:0] deq_slot_smscale_q[0:1];
+  reg [FP32_W-1:0] deq_slot_kscale_q[0:1];
+  reg [FP32_W-1:0] deq_slot_vscale_q[0:1];
+  reg [BURST_CNT_W-1:0] deq_slot_issued_q[0:1];
+  reg [BURST_CNT_W-1:0] deq_slot_done_q[0:1];
+
+  // RESPONSE STATE
+  reg [QBEAT_W-1:0] deq_beat_q;
+  reg deq_we_q;
+  reg deq_wbank_q;
+  reg [ROW_W-1:0] deq_wrow_q;
+  reg [QBEAT_W-1:0] deq_wbeat_q;
+  reg [M_DATA_W-1:0] deq_wdata_q;
+  reg deq_wnonfinite_q;
+  reg deq_loaded_q;
+  reg [TAG_W-1:0] deq_ld_tag_q;
+  reg [DTYPE_W-1:0] deq_ld_dtype_q;
+  reg [SMODE_W-1:0] deq_ld_smode_q;
+  reg [FP32_W-1:0] deq_ld_smscale_q;
+  reg [FP32_W-1:0] deq_ld_kscale_q;
+  reg [FP32_W-1:0] deq_ld_vscale_q;
+  reg deq_fault_valid_q;
+  reg [TAG_W-1:0] deq_fault_tag_q;
+
+  // BURST FIFO
+  wire deq_bf_push;
+  wire deq_bf_ready;
+  wire [BURST_W-1:0] deq_bf_in;
+  wire deq_bf_pop;
+  wire [BURST_W-1:0] deq_bf_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire deq_bf_valid;
+  wire [$clog2(BURST_DEPTH+1)-1:0] deq_bf_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ABORT SEEN BY THE ISSUE SIDE
+  // A read error stops issue at once, before the abort vector reflects it.
+  wire [NUM_TAGS-1:0] deq_stop = cmd_abort | deq_err_seen_q;
+
+  // RECORD POP
+  wire deq_pop = deq_live_q && (deq_state_q == ST_IDLE) && seq_deq_rec_valid &&
+      !deq_bank_busy_q[deq_bank_next_q] && !deq_slot_valid_q[deq_slot_wr_q];
+  wire deq_pop_load = (rec_type != JOB_MERGE) && !rec_empty && !deq_stop[rec_tag];
+
+  assign deq_rec_pop = deq_pop;
+
+  // NEXT REQUEST
+  wire deq_ar_free = !deq_arvalid_q || mp_deq_arready;
+  wire deq_issue_slot = (deq_state_q == ST_ISSUE) && deq_ar_free && deq_bf_ready;
+  wire deq_issue_stop = deq_issue_slot && deq_stop[deq_cur_tag_q];
+  wire deq_issue_scale = deq_issue_slot && !deq_issue_stop && deq_cur_scale_due_q;
+  wire deq_issue_row_step = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q;
+  wire [ROW_W-1:0] deq_cur_row = deq_cur_row_q[ROW_W-1:0];
+  wire deq_issue_row = deq_issue_row_step && deq_cur_rows_q[deq_cur_row];
+  wire deq_issue_last = deq_issue_row_step && (deq_cur_row_q == LAST_ROW[ROWCNT_W-1:0]);
+  wire deq_issue_close = deq_issue_stop || deq_issue_last;
+  wire deq_issue_any = deq_issue_scale || deq_issue_row;
+
+  reg [ADDR_W-1:0] deq_row_offset;
+  reg [AXI_LEN_W-1:0] deq_row_len;
+  always @(*) begin
+    case (deq_cur_hd_q)
+      HD_64: begin
+        deq_row_offset = {{(ADDR_W - ROW_W - 7) {1'b0}}, deq_cur_row, 7'd0};
+        deq_row_len    = 8'd3;
+      end
+      HD_128: begin
+        deq_row_offset = {{(ADDR_W - ROW_W - 8) {1'b0}}, deq_cur_row, 8'd0};
+        deq_row_len    = 8'd7;
+      end
+      default: begin
+        deq_row_offset = {{(ADDR_W - ROW_W - 9) {1'b0}}, deq_cur_row, 9'd0};
+        deq_row_len    = 8'd15;
+      end
+    endcase
+  end
+
+  assign deq_bf_push = deq_issue_any;
+  assign deq_bf_in = {
+    deq_cur_slot_q,
+    deq_issue_scale,
+    deq_cur_aux_q[4:3],
+    deq_issue_scale ? {ROW_W{1'b0}} : deq_cur_row
+  };
+
+  // RESPONSE DECODE
+  wire deq_bf_slot = deq_bf_out[BF_SLOT_BIT];
+  wire deq_bf_scale = deq_bf_out[BF_SCALE_BIT];
+  wire [SEL_W-1:0] deq_bf_sel = deq_bf_out[BF_SEL_LSB+:SEL_W];
+  wire [ROW_W-1:0] deq_bf_row = deq_bf_out[BF_ROW_LSB+:ROW_W];
+  wire [TAG_W-1:0] deq_rsp_tag = deq_slot_tag_q[deq_bf_slot];
+  wire deq_rsp_bad = (mp_deq_rresp == AXI_RESP_SLVERR) || (mp_deq_rresp == AXI_RESP_DECERR);
+  wire deq_rsp_err = mp_deq_rvalid && deq_rsp_bad;
+  wire deq_rsp_keep = mp_deq_rvalid && !deq_rsp_bad && !cmd_abort[deq_rsp_tag];
+  wire [2*FP32_W-1:0] deq_rsp_pair = mp_deq_rdata[deq_bf_sel*2*FP32_W+:2*FP32_W];
+
+  assign deq_bf_pop = mp_deq_rvalid && mp_deq_rlast;
+
+  // Any BF16 element with an all-ones exponent is an infinity or a NaN.
+  reg deq_rsp_nonfinite;
+  integer e;
+  always @(*) begin
+    deq_rsp_nonfinite = 1'b0;
+    for (e = 0; e < BF16_PER_BEAT; e = e + 1) begin
+      deq_rsp_nonfinite = deq_rsp_nonfinite | (&mp_deq_rdata[e*BF16_W+7+:8]);
+    end
+  end
+
+  wire [NUM_TAGS-1:0] deq_rsp_err_tag;
+  genvar g;
+  generate
+    for (g = 0; g < NUM_TAGS; g = g + 1) begin : g_err_tag
+      assign deq_rsp_err_tag[g] = deq_rsp_err && (deq_rsp_tag == g);
+    end
+  endgenerate
+
+  // PASS COMPLETION
+  wire deq_complete = deq_slot_valid_q[deq_slot_rd_q] && deq_slot_closed_q[deq_slot_rd_q] &&
+      (deq_slot_done_q[deq_slot_rd_q] == deq_slot_issued_q[deq_slot_rd_q]);
+
+  // ISSUE AND BANKS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_live_q          <= 1'b0;
+      deq_state_q         <= ST_IDLE;
+      deq_bank_next_q     <= 1'b0;
+      deq_bank_busy_q     <= 2'b00;
+      deq_bank_free_ptr_q <= 1'b0;
+      deq_cur_slot_q      <= 1'b0;
+      deq_cur_tag_q       <= {TAG_W{1'b0}};
+      deq_cur_hd_q        <= HD_64;
+      deq_cur_rows_q      <= {NUM_ROWS{1'b0}};
+      deq_cur_scale_due_q <= 1'b0;
+      deq_cur_row_q       <= {ROWCNT_W{1'b0}};
+      deq_err_seen_q      <= {NUM_TAGS{1'b0}};
+      deq_arvalid_q       <= 1'b0;
+    end else begin
+      deq_live_q <= 1'b1;
+      if (deq_pop) begin
+        deq_bank_next_q <= ~deq_bank_next_q;
+        deq_cur_slot_q  <= deq_slot_wr_q;
+        deq_cur_tag_q   <= rec_tag;
+        deq_cur_hd_q    <= rec_hd;
+        deq_cur_rows_q  <= rec_rows;
+        deq_cur_scale_due_q <= (rec_smode == SMODE_HEAD);
+        deq_cur_row_q   <= {ROWCNT_W{1'b0}};
+        if (deq_pop_load) begin
+          deq_state_q <= ST_ISSUE;
+        end
+      end else if (deq_issue_close) begin
+        deq_state_q <= ST_IDLE;
+      end
+
+      if (deq_issue_scale) begin
+        deq_cur_scale_due_q <= 1'b0;
+      end
+      if (deq_issue_row_step) begin
+        deq_cur_row_q <= deq_cur_row_q + 1'b1;
+      end
+
+      // Bank n mod 2 is taken at the pop of pass n and freed by its END.
+      if (score_bank_free) begin
+        deq_bank_free_ptr_q <= ~deq_bank_free_ptr_q;
+      end
+      if (deq_pop) begin
+        deq_bank_busy_q[deq_bank_next_q] <= 1'b1;
+      end
+      if (score_bank_free) begin
+        deq_bank_busy_q[deq_bank_free_ptr_q] <= 1'b0;
+      end
+
+      if (deq_issue_any) begin
+        deq_arvalid_q <= 1'b1;
+      end else if (mp_deq_arready) begin
+        deq_arvalid_q <= 1'b0;
+      end
+
+      // The local stop lasts until the abort vector takes over.
+      deq_err_seen_q <= (deq_err_seen_q | deq_rsp_err_tag) & ~cmd_abort;
+    end
+  end
+
+  // REQUEST FIELDS
+  always @(posedge clk) begin
+    if (deq_pop) begin
+      deq_cur_qaddr_q <= rec_qaddr;
+      deq_cur_aux_q   <= rec_aux;
+    end
+    if (deq_issue_scale) begin
+      deq_araddr_q <= {deq_cur_aux_q[ADDR_W-1:5], 5'd0};
+      deq_arlen_q  <= {AXI_LEN_W{1'b0}};
+    end else if (deq_issue_row) begin
+      deq_araddr_q <= deq_cur_qaddr_q + deq_row_offset;
+      deq_arlen_q  <= deq_row_len;
+    end
+  end
+
+  assign deq_m_arvalid = deq_arvalid_q;
+  assign deq_m_araddr  = deq_araddr_q;
+  assign deq_m_arlen   = deq_arlen_q;
+
+  // BURSTS IN FLIGHT
+  hh_fifo #(
+      .WIDTH(BURST_W),
+      .DEPTH(BURST_DEPTH)
+  ) u_burst_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (deq_bf_push),
+      .in_ready (deq_bf_ready),
+      .in_data  (deq_bf_in),
+      .out_valid(deq_bf_valid),
+      .out_ready(deq_bf_pop),
+      .out_data (deq_bf_out),
+      .count    (deq_bf_count)
+  );
+
+  // PASS SLOT CONTROL
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_slot_valid_q  <= 2'b00;
+      deq_slot_closed_q <= 2'b00;
+      deq_slot_wr_q     <= 1'b0;
+      deq_slot_rd_q     <= 1'b0;
+      for (s = 0; s < 2; s = s + 1) begin
+        deq_slot_tag_q[s]    <= {TAG_W{1'b0}};
+        deq_slot_bank_q[s]   <= 1'b0;
+        deq_slot_issued_q[s] <= {BURST_CNT_W{1'b0}};
+        deq_slot_done_q[s]   <= {BURST_CNT_W{1'b0}};
+      end
+    end else begin
+      if (deq_pop) begin
+        deq_slot_valid_q[deq_slot_wr_q]  <= 1'b1;
+        deq_slot_closed_q[deq_slot_wr_q] <= !deq_pop_load;
+        deq_slot_tag_q[deq_slot_wr_q]    <= rec_tag;
+        deq_slot_bank_q[deq_slot_wr_q]   <= deq_bank_next_q;
+        deq_slot_issued_q[deq_slot_wr_q] <= {BURST_CNT_W{1'b0}};
+        deq_slot_done_q[deq_slot_wr_q]   <= {BURST_CNT_W{1'b0}};
+        deq_slot_wr_q <= ~deq_slot_wr_q;
+      end
+
+      if (deq_issue_any) begin
+        deq_slot_issued_q[deq_cur_slot_q] <= deq_slot_issued_q[deq_cur_slot_q] + 1'b1;
+      end
+      if (deq_issue_close) begin
+        deq_slot_closed_q[deq_cur_slot_q] <= 1'b1;
+      end
+
+      if (deq_bf_pop) begin
+        deq_slot_done_q[deq_bf_slot] <= deq_slot_done_q[deq_bf_slot] + 1'b1;
+      end
+
+      if (deq_complete) begin
+        deq_slot_valid_q[deq_slot_rd_q] <= 1'b0;
+        deq_slot_rd_q <= ~deq_slot_rd_q;
+      end
+    end
+  end
+
+  // PASS SLOT DATA
+  always @(posedge clk) begin
+    if (deq_pop) begin
+      deq_slot_dtype_q[deq_slot_wr_q]   <= rec_dtype;
+      deq_slot_smode_q[deq_slot_wr_q]   <= rec_smode;
+      deq_slot_smscale_q[deq_slot_wr_q] <= rec_smscale;
+    end
+    if (deq_rsp_keep && deq_bf_scale) begin
+      deq_slot_kscale_q[deq_bf_slot] <= deq_rsp_pair[0+:FP32_W];
+      deq_slot_vscale_q[deq_bf_slot] <= deq_rsp_pair[FP32_W+:FP32_W];
+    end
+  end
+
+  // BEAT WRITES, CREDITS AND FAULTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_beat_q        <= {QBEAT_W{1'b0}};
+      deq_we_q          <= 1'b0;
+      deq_loaded_q      <= 1'b0;
+      deq_fault_valid_q <= 1'b0;
+      deq_fault_tag_q   <= {TAG_W{1'b0}};
+    end else begin
+      if (mp_deq_rvalid) begin
+        deq_beat_q <= mp_deq_rlast ? {QBEAT_W{1'b0}} : deq_beat_q + 1'b1;
+      end
+      deq_we_q          <= deq_rsp_keep && !deq_bf_scale;
+      deq_loaded_q      <= deq_complete;
+      deq_fault_valid_q <= deq_rsp_err;
+      if (deq_rsp_err) begin
+        deq_fault_tag_q <= deq_rsp_tag;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mp_deq_rvalid) begin
+      deq_wbank_q      <= deq_slot_bank_q[deq_bf_slot];
+      deq_wrow_q       <= deq_bf_row;
+      deq_wbeat_q      <= deq_beat_q;
+      deq_wdata_q      <= mp_deq_rdata;
+      deq_wnonfinite_q <= deq_rsp_nonfinite;
+    end
+    if (deq_complete) begin
+      deq_ld_tag_q     <= deq_slot_tag_q[deq_slot_rd_q];
+      deq_ld_dtype_q   <= deq_slot_dtype_q[deq_slot_rd_q];
+      deq_ld_smode_q   <= deq_slot_smode_q[deq_slot_rd_q];
+      deq_ld_smscale_q <= deq_slot_smscale_q[deq_slot_rd_q];
+      deq_ld_kscale_q  <= deq_slot_kscale_q[deq_slot_rd_q];
+      deq_ld_vscale_q  <= deq_slot_vscale_q[deq_slot_rd_q];
+    end
+  end
+
+  assign deq_q_we        = deq_we_q;
+  assign deq_q_bank      = deq_wbank_q;
+  assign deq_q_row       = deq_wrow_q;
+  assign deq_q_beat      = deq_wbeat_q;
+  assign deq_q_data      = deq_wdata_q;
+  assign deq_q_nonfinite = deq_wnonfinite_q;
+  assign deq_q_loaded    = deq_loaded_q;
+
+  assign deq_ld_tag      = deq_ld_tag_q;
+  assign deq_ld_dtype    = deq_ld_dtype_q;
+  assign deq_ld_smode    = deq_ld_smode_q;
+  assign deq_ld_smscale  = deq_ld_smscale_q;
+  assign deq_ld_kscale   = deq_ld_kscale_q;
+  assign deq_ld_vscale   = deq_ld_vscale_q;
+
+  assign deq_fault_valid = deq_fault_valid_q;
+  assign deq_fault_tag   = deq_fault_tag_q;
+  assign deq_fault_code  = ERR_Q_READ;
+
+endmodule

@@ -1,0 +1,87 @@
+// Rounding of a chunk sum S * 2^(E - 16) to FP32 by R32, two stages.
+module hh_score_norm (
+    clk,
+    sign,
+    magnitude,
+    exponent,
+    value
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The include files hold the constants of every unit.
+  `include "hh_defs.vh"
+  `include "hh_arith.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam MAG_W = 39;
+  localparam PE_W = DEC_EXP_W + 1;
+  localparam LZ_W = 6;
+  localparam BEXP_W = 12;
+  localparam MANT_W = 23;
+  // Biased FP32 exponent of a normalized magnitude: E - 16 + (MAG_W - 1) + 127,
+  // with E arriving 134 high.
+  localparam signed [BEXP_W-1:0] BIAS_OFFSET = 15;
+  localparam signed [BEXP_W-1:0] BEXP_MAX = 254;
+
+  input clk;
+  input sign;
+  input [MAG_W-1:0] magnitude;
+  input [PE_W-1:0] exponent;  // E + 134
+  output [FP32_W-1:0] value;
+
+  // STAGE 1: NORMALIZATION
+  // Six conditional shifts of 32, 16, 8, 4, 2 and 1 bring the leading one to
+  // the top; their sum is the leading-zero count.
+  wire [MAG_W-1:0] norm_step5 = magnitude;
+  wire norm_lz5 = (norm_step5[MAG_W-1-:32] == 32'd0);
+  wire [MAG_W-1:0] norm_step4 = norm_lz5 ? (norm_step5 << 32) : norm_step5;
+  wire norm_lz4 = (norm_step4[MAG_W-1-:16] == 16'd0);
+  wire [MAG_W-1:0] norm_step3 = norm_lz4 ? (norm_step4 << 16) : norm_step4;
+  wire norm_lz3 = (norm_step3[MAG_W-1-:8] == 8'd0);
+  wire [MAG_W-1:0] norm_step2 = norm_lz3 ? (norm_step3 << 8) : norm_step3;
+  wire norm_lz2 = (norm_step2[MAG_W-1-:4] == 4'd0);
+  wire [MAG_W-1:0] norm_step1 = norm_lz2 ? (norm_step2 << 4) : norm_step2;
+  wire norm_lz1 = (norm_step1[MAG_W-1-:2] == 2'd0);
+  wire [MAG_W-1:0] norm_step0 = norm_lz1 ? (norm_step1 << 2) : norm_step1;
+  wire norm_lz0 = !norm_step0[MAG_W-1];
+  wire [MAG_W-1:0] norm_shifted = norm_lz0 ? (norm_step0 << 1) : norm_step0;
+  wire [LZ_W-1:0] norm_lz = {norm_lz5, norm_lz4, norm_lz3, norm_lz2, norm_lz1, norm_lz0};
+
+  reg norm_sign_s1;
+  reg norm_zero_s1;
+  reg [MAG_W-1:0] norm_frac_s1;
+  reg signed [BEXP_W-1:0] norm_bexp_s1;
+  always @(posedge clk) begin
+    norm_sign_s1 <= sign;
+    norm_zero_s1 <= (magnitude == {MAG_W{1'b0}});
+    norm_frac_s1 <= norm_shifted;
+    norm_bexp_s1 <= {{(BEXP_W - PE_W) {exponent[PE_W-1]}}, exponent} + BIAS_OFFSET -
+        {{(BEXP_W - LZ_W) {1'b0}}, norm_lz};
+  end
+
+  // STAGE 2: ROUNDING AND RANGE
+  // Round to 24 bits, nearest even, then saturate above FP32_MAX and flush
+  // below 2^-126 to +0.
+  wire [MANT_W:0] norm_top = norm_frac_s1[MAG_W-1-:MANT_W+1];
+  wire norm_guard = norm_frac_s1[MAG_W-MANT_W-2];
+  wire norm_sticky = |norm_frac_s1[MAG_W-MANT_W-3:0];
+  wire norm_up = norm_guard && (norm_sticky || norm_top[0]);
+  wire [MANT_W+1:0] norm_rounded = {1'b0, norm_top} + {{(MANT_W + 1) {1'b0}}, norm_up};
+  wire signed [BEXP_W-1:0] norm_bexp =
+      norm_bexp_s1 + {{(BEXP_W - 1) {1'b0}}, norm_rounded[MANT_W+1]};
+  wire [MANT_W-1:0] norm_mant = norm_rounded[MANT_W+1] ? {MANT_W{1'b0}} : norm_rounded[MANT_W-1:0];
+
+  reg [FP32_W-1:0] norm_value_s2;
+  always @(posedge clk) begin
+    if (norm_zero_s1 || (norm_bexp < 1)) begin
+      norm_value_s2 <= {FP32_W{1'b0}};
+    end else if (norm_bexp > BEXP_MAX) begin
+      norm_value_s2 <= norm_sign_s1 ? FP32_MAX_NEG : FP32_MAX_POS;
+    end else begin
+      norm_value_s2 <= {norm_sign_s1, norm_bexp[7:0], norm_mant};
+    end
+  end
+
+  assign value = norm_value_s2;
+
+endmodule

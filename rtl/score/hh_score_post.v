@@ -1,0 +1,77 @@
+// One row's chunk combine and score-scale multiply.
+module hh_score_post (
+    clk,
+    comb_first,
+    comb_pair,
+    chunk_sum,
+    scale,
+    score
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The include files hold the constants of every unit.
+  `include "hh_defs.vh"
+  `include "hh_arith.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input comb_first;  // chunk 0 of a two-chunk key
+  input comb_pair;  // last chunk of a two-chunk key
+  input [FP32_W-1:0] chunk_sum;
+  input [FP32_W-1:0] scale;  // with the key sum, ahead of its register
+  output [FP32_W-1:0] score;
+
+  // CHUNK HOLD
+  reg [FP32_W-1:0] post_hold_q;
+  always @(posedge clk) begin
+    if (comb_first) begin
+      post_hold_q <= chunk_sum;
+    end
+  end
+
+  // CHUNK ADD
+  // A one-chunk key bypasses the adder.
+  wire [FP32_W-1:0] post_pair_sum;
+  reg [FP32_W-1:0] post_single_s1;
+  reg [FP32_W-1:0] post_single_s2;
+  reg post_pair_s1;
+  reg post_pair_s2;
+
+  hh_fp32_add u_chunk_add (
+      .clk(clk),
+      .a  (post_hold_q),
+      .b  (chunk_sum),
+      .s  (post_pair_sum)
+  );
+
+  always @(posedge clk) begin
+    post_single_s1 <= chunk_sum;
+    post_single_s2 <= post_single_s1;
+    post_pair_s1   <= comb_pair;
+    post_pair_s2   <= post_pair_s1;
+  end
+
+  // KEY SUM AND SCALE REGISTERS
+  // The multiply starts from plain registers, with the bypass select and the
+  // scale fanout behind them. Each row keeps its own copy of the scale.
+  reg [FP32_W-1:0] post_key_q;
+  reg [FP32_W-1:0] post_scale_q;
+  always @(posedge clk) begin
+    post_key_q   <= post_pair_s2 ? post_pair_sum : post_single_s2;
+    post_scale_q <= scale;
+  end
+
+  // SCALE MULTIPLY
+  // R32 saturates, so the registered product is the score.
+  wire [FP32_W-1:0] post_product;
+
+  hh_fp32_mul u_scale_mul (
+      .clk(clk),
+      .a  (post_key_q),
+      .b  (post_scale_q),
+      .p  (post_product)
+  );
+
+  assign score = post_product;
+
+endmodule
