@@ -1,0 +1,452 @@
+import dataclasses
+import pathlib
+import sys
+
+import numpy as np
+
+import hh_fp as fp
+from hh_params import P
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "scripts"))
+import gen_pwl_tables  # noqa: E402
+
+DOT_WIDTH = 128
+FRAC = 24
+ONE_FIX = 1 << FRAC
+TAKE_FIX = 11 * ONE_FIX
+TAIL_FIX = -6 * ONE_FIX
+DROP_FIX = -20 * ONE_FIX
+X_LIMIT = 128 * ONE_FIX
+L_MIN = -(1 << 31)
+L_MAX = (1 << 31) - 1
+LOG2E_Q20 = 1512775
+
+FP32_MAX = float(np.finfo(np.float32).max)
+FP32_TINY = 2.0 ** -126
+FP32_TINY_EDGE = 2.0 ** -126 * (1.0 - 2.0 ** -25)
+FP32_NAN_BITS = 0x7FC00000
+
+OP_HOLD = P["OP_HOLD"]
+OP_UPDATE = P["OP_UPDATE"]
+OP_TAKE = P["OP_TAKE"]
+OP_SCALE = P["OP_SCALE"]
+OP_MERGE = P["OP_MERGE"]
+OP_COPY = P["OP_COPY"]
+
+# The tables are the committed constants, because a fresh fit can differ in its last bit
+# from one floating-point library to another.
+SIG_TABLE, EXP2_TABLE = (np.array(table, dtype=np.int64)
+                         for table in gen_pwl_tables.committed_tables())
+
+
+# R32 ROUNDING
+
+
+def r32(exact):
+    """R32 of values whose exact result is held in float64 (exactly or rounded to odd)."""
+    exact = np.asarray(exact, dtype=np.float64)
+    with np.errstate(over="ignore", invalid="ignore"):
+        result = exact.astype(np.float32)
+    magnitude = np.abs(exact)
+    result = np.where(np.isinf(result) & ~np.isinf(exact),
+                      np.copysign(np.float32(FP32_MAX), exact).astype(np.float32), result)
+    tiny = np.copysign(np.float32(FP32_TINY), exact).astype(np.float32)
+    small = np.where(magnitude >= FP32_TINY_EDGE, tiny, np.float32(0))
+    result = np.where(magnitude < FP32_TINY, small, result)
+    return np.where(result == 0, np.float32(0), result).astype(np.float32)
+
+
+def sum_to_odd(p, q):
+    """p + q rounded to odd in float64, so that a later R32 rounds the exact sum once."""
+    p = np.asarray(p, dtype=np.float64)
+    q = np.asarray(q, dtype=np.float64)
+    s = p + q
+    back = s - p
+    error = (p - (s - back)) + (q - back)
+    even = (s.view(np.int64) & 1) == 0
+    toward = np.nextafter(s, np.where(error > 0, np.inf, -np.inf))
+    return np.where((error != 0) & even & np.isfinite(s), toward, s)
+
+
+def operand(values):
+    """FP32 operand as read by the datapath: a subnormal is zero."""
+    values = np.asarray(values, dtype=np.float32)
+    return np.where(np.abs(values) < np.float32(FP32_TINY), np.float32(0), values)
+
+
+def f64(values):
+    return np.asarray(values, dtype=np.float64)
+
+
+def mul(a, b):
+    return r32(f64(operand(a)) * f64(operand(b)))
+
+
+def sub(a, b):
+    return r32(sum_to_odd(f64(operand(a)), -f64(operand(b))))
+
+
+def add(a, b):
+    return r32(sum_to_odd(f64(operand(a)), f64(operand(b))))
+
+
+def fused(a, b, addend_exact):
+    """R32(a * b + addend), with the product and the addend exact in float64."""
+    return r32(sum_to_odd(f64(operand(a)) * f64(operand(b)), addend_exact))
+
+
+# SCORES
+
+
+def chunk_sum(q_sign, q_mag, q_exp, k_sign, k_mag, k_exp):
+    """Aligned-window sum of one chunk for every row and key: [rows, keys] FP32."""
+    pm = q_mag[:, None, :] * k_mag[None, :, :]
+    pe = q_exp[:, None, :] + k_exp[None, :, :]
+    live = pm != 0
+    has = live.any(axis=2)
+    top = np.where(live, pe, -(1 << 20)).max(axis=2)
+    top = np.where(has, top, 0)
+    shift = np.maximum(top[:, :, None] - pe, 0)
+    aligned = np.where(live & (shift < 32), (pm << 16) >> np.minimum(shift, 62), 0)
+    negative = (q_sign[:, None, :] ^ k_sign[None, :, :]) == 1
+    total = np.where(negative, -aligned, aligned).sum(axis=2)
+    scale = np.exp2(np.where(has, top - 16, 0).astype(np.float64))
+    return r32(np.where(has, total.astype(np.float64) * scale, 0.0))
+
+
+def dot_products(q_raw, k_raw, dtype, block=256):
+    """FP32 dot products [rows, keys] of BF16 queries and cache keys."""
+    rows, d = q_raw.shape
+    keys = k_raw.shape[0]
+    qs, qm, qe = fp.decode_element(q_raw, P["DTYPE_BF16"])
+    ks, km, ke = fp.decode_element(k_raw, dtype)
+    chunks = [slice(c, min(c + DOT_WIDTH, d)) for c in range(0, d, DOT_WIDTH)]
+    out = np.zeros((rows, keys), np.float32)
+    for start in range(0, keys, block):
+        part = slice(start, min(start + block, keys))
+        values = [chunk_sum(qs[:, c], qm[:, c], qe[:, c], ks[part, c], km[part, c],
+                            ke[part, c]) for c in chunks]
+        out[:, part] = values[0] if len(values) == 1 else add(values[0], values[1])
+    return out
+
+
+def scores(q_raw, k_raw, dtype, k_scale_bits, smscale_bits):
+    sc = mul(fp.bits_f32(np.uint32(smscale_bits)), fp.bits_f32(k_scale_bits))
+    return mul(dot_products(q_raw, k_raw, dtype), sc[None, :])
+
+
+# WEIGHT UNITS
+
+
+def x_of(d_value):
+    """X(D): RNE(D 2^24) limited to +-128."""
+    limited = np.clip(f64(d_value), -129.0, 129.0)
+    return np.clip(np.rint(limited * ONE_FIX).astype(np.int64), -X_LIMIT, X_LIMIT)
+
+
+def sigmoid_units(x):
+    """W (format W) and Y (format L) for -6 <= x <= 11."""
+    x = np.asarray(x, dtype=np.int64)
+    seg = (x >> 20) + 96
+    seg = np.clip(seg, 0, SIG_TABLE.shape[0] - 1)
+    dx = (x >> 4) & 0xFFFF
+    entry = SIG_TABLE[seg]
+    w = entry[..., 0] + ((entry[..., 1] * dx + (1 << 13)) >> 14)
+    y = entry[..., 2] + ((entry[..., 3] * dx + (1 << 11)) >> 12)
+    return w, y
+
+
+def exp_tail(x):
+    """(w FP32, R) of the exponential tail for -20 <= x < -6."""
+    x = np.asarray(x, dtype=np.int64)
+    t = ((x >> 8) * LOG2E_Q20) >> 20
+    n = t >> 16
+    f = t & 0xFFFF
+    entry = EXP2_TABLE[np.clip(f >> 10, 0, EXP2_TABLE.shape[0] - 1)]
+    m = entry[..., 0] + ((entry[..., 1] * (f & 0x3FF) + (1 << 7)) >> 8)
+    w = (m.astype(np.float64) * np.exp2((n - 23).astype(np.float64))).astype(np.float32)
+    shift = -(n + 1)  # R = RNE(m / 2^shift), shift 8 to 28
+    shift = np.clip(shift, 1, 62)
+    quotient = m >> shift
+    remainder = m - (quotient << shift)
+    half = np.int64(1) << (shift - 1)
+    up = (remainder > half) | ((remainder == half) & ((quotient & 1) == 1))
+    return w, quotient + up
+
+
+def weights(x):
+    """Region (0 drop, 1 sigmoid, 2 tail, 3 take), w, 1 - w and new L for arguments x."""
+    x = np.asarray(x, dtype=np.int64)
+    inside = (x >= TAIL_FIX) & (x <= TAKE_FIX)
+    tail = (x >= DROP_FIX) & (x < TAIL_FIX)
+    big_w, y = sigmoid_units(np.where(inside, x, 0))
+    tail_w, tail_r = exp_tail(np.where(tail, x, TAIL_FIX - 1))
+    region = np.where(x > TAKE_FIX, 3, np.where(inside, 1, np.where(tail, 2, 0)))
+    w = np.where(region == 1, (big_w.astype(np.float64) / ONE_FIX).astype(np.float32),
+                 np.where(region == 2, tail_w, np.where(region == 3, 1.0, 0.0)))
+    omw = np.where(region == 1, (ONE_FIX - big_w) / ONE_FIX,
+                   np.where(region == 2, (ONE_FIX - tail_r) / ONE_FIX,
+                            np.where(region == 3, 0.0, 1.0)))
+    new_l = np.where(region == 1, y, np.where(region == 2, x - tail_r, 0))
+    return region, w.astype(np.float32), omw.astype(np.float32), new_l.astype(np.int64)
+
+
+# STATES
+
+
+@dataclasses.dataclass
+class RowState:
+    s: np.ndarray  # FP32 per row
+    lnw: np.ndarray  # format L per row, int64
+    o: np.ndarray  # FP32 per row and lane
+    empty: np.ndarray
+    poison: np.ndarray
+
+
+def empty_state(rows, d):
+    return RowState(np.zeros(rows, np.float32), np.zeros(rows, np.int64),
+                    np.zeros((rows, d), np.float32), np.ones(rows, bool), np.zeros(rows, bool))
+
+
+def substreams(d):
+    return 4 // -(-d // DOT_WIDTH)
+
+
+@dataclasses.dataclass
+class WeightItem:
+    sub: int
+    sub_b: int
+    op: np.ndarray  # per row
+    w: np.ndarray  # FP32 per row
+    omw: np.ndarray  # FP32 per row
+    attend: np.ndarray
+
+
+def merge_decision(a_s, a_l, a_empty, b_s, b_l, b_empty):
+    """Case, w, 1 - w and result L of merging b into a, per row."""
+    x = x_of(sub(b_s, a_s)) + a_l - b_l
+    region, w, omw, y = weights(x)
+    new_l = np.clip(b_l + y, L_MIN, L_MAX)
+    use_b = ~b_empty & (a_empty | (region == 3))
+    mix = ~a_empty & ~b_empty & ((region == 1) | (region == 2))
+    return use_b, mix, w, omw, new_l
+
+
+def weight_pass(scores_f32, attend, key_flag, row_flag, subs):
+    """Weight items of one pass and the END state, as hh_wgt sends them.
+
+    scores_f32 [rows, keys], attend [rows, keys], key_flag [keys] (K side),
+    row_flag [rows] (query or SM_SCALE). Returns the key items, the seven END items
+    and the END state (s, L, empty, poison).
+    """
+    rows, count = scores_f32.shape
+    state_s = np.zeros((4, rows), np.float32)
+    state_l = np.zeros((4, rows), np.int64)
+    state_empty = np.ones((4, rows), bool)
+    poison = np.zeros(rows, bool)
+    items = []
+
+    # Keys i to i + S - 1 sit on different substreams, so they are evaluated together.
+    for start in range(0, count, subs):
+        n = min(subs, count - start)
+        keys = slice(start, start + n)
+        att = attend[:, keys].T
+        hit = att & (key_flag[keys][:, None] | row_flag[None, :])
+        poisoned = poison[None, :] | np.logical_or.accumulate(hit, axis=0)
+        poison = poisoned[-1]
+        live = att & ~poisoned
+        s_i = scores_f32[:, keys].T
+        x = x_of(sub(s_i, state_s[:n])) + state_l[:n]
+        region, w, omw, new_l = weights(x)
+        take = live & (state_empty[:n] | (region == 3))
+        update = live & ~take & ((region == 1) | (region == 2))
+        op = np.where(take, OP_TAKE, np.where(update, OP_UPDATE, OP_HOLD))
+        item_w = np.where(take, np.float32(1), np.where(update, w, np.float32(0)))
+        item_omw = np.where(take, np.float32(0), np.where(update, omw, np.float32(1)))
+        for j in range(n):
+            items.append(WeightItem(j, 0, op[j], item_w[j].astype(np.float32),
+                                    item_omw[j].astype(np.float32), att[j].copy()))
+        changed = take | update
+        state_s[:n] = np.where(changed, s_i, state_s[:n])
+        state_l[:n] = np.where(take, 0, np.where(update, new_l, state_l[:n]))
+        state_empty[:n] &= ~changed
+
+    merges, final = substream_merge(state_s, state_l, state_empty, poison)
+    return items, merges, final
+
+
+def _merge_items(sub_a, sub_b, use_b, mix, w, omw, poison, attend_zero):
+    hold = np.float32(0), np.float32(1)
+    scale_op = np.where(mix & ~poison, OP_SCALE, OP_HOLD)
+    merge_op = np.where(poison, OP_HOLD, np.where(mix, OP_MERGE,
+                                                  np.where(use_b, OP_COPY, OP_HOLD)))
+    scale = WeightItem(sub_a, sub_b, scale_op, np.where(scale_op == OP_SCALE, w, hold[0]),
+                       np.where(scale_op == OP_SCALE, omw, hold[1]), attend_zero)
+    merge_w = np.where(merge_op == OP_MERGE, w, np.where(merge_op == OP_COPY, 1.0, 0.0))
+    merge_omw = np.where(merge_op == OP_MERGE, omw, np.where(merge_op == OP_COPY, 0.0, 1.0))
+    merge = WeightItem(sub_a, sub_b, merge_op, merge_w.astype(np.float32),
+                       merge_omw.astype(np.float32), attend_zero)
+    return scale, merge
+
+
+def _merged(a, b, use_b, mix, new_l):
+    s = np.where(use_b | mix, b[0], a[0])
+    lnw = np.where(use_b, b[1], np.where(mix, new_l, a[1]))
+    return s.astype(np.float32), lnw.astype(np.int64), a[2] & b[2]
+
+
+def substream_merge(state_s, state_l, state_empty, poison):
+    rows = state_s.shape[1]
+    zero = np.zeros(rows, bool)
+    sub = [(state_s[j], state_l[j], state_empty[j]) for j in range(4)]
+    d01 = merge_decision(*sub[0], *sub[1])
+    d23 = merge_decision(*sub[2], *sub[3])
+    m01 = _merged(sub[0], sub[1], d01[0], d01[1], d01[4])
+    m23 = _merged(sub[2], sub[3], d23[0], d23[1], d23[4])
+    d02 = merge_decision(*m01, *m23)
+    final = _merged(m01, m23, d02[0], d02[1], d02[4])
+    scale01, merge01 = _merge_items(0, 1, d01[0], d01[1], d01[2], d01[3], poison, zero)
+    scale23, merge23 = _merge_items(2, 3, d23[0], d23[1], d23[2], d23[3], poison, zero)
+    scale02, merge02 = _merge_items(0, 2, d02[0], d02[1], d02[2], d02[3], poison, zero)
+    s = np.where(poison | final[2], np.float32(0), final[0]).astype(np.float32)
+    lnw = np.where(poison | final[2], 0, final[1]).astype(np.int64)
+    empty = final[2] & ~poison
+    flags = empty.astype(np.int64) << P["FIN_EMPTY_BIT"] | poison.astype(
+        np.int64) << P["FIN_POISON_BIT"]
+    end = WeightItem(0, 0, flags, s, lnw, zero)
+    return [scale01, scale23, merge01, merge23, scale02, merge02, end], (s, lnw, empty, poison)
+
+
+# OUTPUT UPDATE
+
+
+def apply_keys(o, op, w, omw, v_exact, v_scale):
+    """Applies the items of keys on substreams 0 to n - 1 (op, w, omw [n, rows]) to o."""
+    n = op.shape[0]
+    target = o[:n]
+    if (op == OP_UPDATE).any():
+        c = mul(w, v_scale[:, None])
+        update = fused(target, omw[:, :, None], v_exact[:, None, :] * f64(c)[:, :, None])
+        target = np.where((op == OP_UPDATE)[:, :, None], update, target)
+    if (op == OP_TAKE).any():
+        take = r32(v_exact * f64(operand(v_scale))[:, None])
+        target = np.where((op == OP_TAKE)[:, :, None], take[:, None, :], target)
+    o[:n] = target
+
+
+def apply_merge_item(o, item):
+    """Applies one substream-merge item (SCALE, MERGE, COPY or HOLD per row) to o."""
+    sub_a = item.sub
+    sub_b = item.sub_b
+    op = item.op
+    if (op == OP_SCALE).any():
+        scaled = mul(o[sub_b], item.w[:, None])
+        o[sub_b] = np.where((op == OP_SCALE)[:, None], scaled, o[sub_b])
+    if (op == OP_MERGE).any() or (op == OP_COPY).any():
+        merged = fused(o[sub_a], item.omw[:, None], f64(operand(o[sub_b])))
+        o[sub_a] = np.where((op == OP_MERGE)[:, None], merged,
+                            np.where((op == OP_COPY)[:, None], o[sub_b], o[sub_a]))
+
+
+def output_pass(items, merges, v_values, v_scales, subs, rows, d):
+    """Output state [4, rows, d] after the key items and the six merge items."""
+    o = np.zeros((4, rows, d), np.float32)
+    if items:
+        ops = np.array([item.op for item in items]).reshape(-1, rows)
+        item_w = np.array([item.w for item in items], np.float32).reshape(-1, rows)
+        item_omw = np.array([item.omw for item in items], np.float32).reshape(-1, rows)
+    for start in range(0, len(items), subs):
+        keys = slice(start, min(start + subs, len(items)))
+        if (ops[keys] != OP_HOLD).any():
+            apply_keys(o, ops[keys], item_w[keys], item_omw[keys], v_values[keys],
+                       v_scales[keys])
+    for item in merges[:-1]:
+        apply_merge_item(o, item)
+    return o
+
+
+# PASS
+
+
+def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend):
+    rows, d = q_raw.shape
+    subs = substreams(d)
+    smscale_f = fp.bits_f32(np.uint32(smscale))
+    row_flag = (fp.element_nonfinite(q_raw, P["DTYPE_BF16"]).any(axis=1)
+                | ~np.isfinite(smscale_f))
+    key_flag = (fp.element_nonfinite(k_raw, dtype).any(axis=1)
+                | ~np.isfinite(fp.bits_f32(k_scale)))
+    v_flag = (fp.element_nonfinite(v_raw, dtype).any(axis=1)
+              | ~np.isfinite(fp.bits_f32(v_scale)))
+    with np.errstate(all="ignore"):
+        s_all = scores(q_raw, k_raw, dtype, k_scale, smscale)
+        items, merges, final = weight_pass(s_all, attend, key_flag, row_flag, subs)
+        v_values = fp.element_values(v_raw, dtype)
+        v_scales = fp.bits_f32(v_scale)
+        o = output_pass(items, merges, v_values, v_scales, subs, rows, d)
+        attends = np.array([item.attend for item in items], bool).reshape(-1, rows)
+        out_poison = (attends & v_flag[:, None]).any(axis=0)
+    s, lnw, empty, poison = final
+    poison = poison | out_poison
+    return RowState(np.where(poison, np.float32(0), s).astype(np.float32),
+                    np.where(poison, 0, lnw).astype(np.int64), o[0].copy(),
+                    empty & ~poison, poison)
+
+
+# PARTITION MERGE
+
+
+def merge_states(a, b):
+    """Merges state b (the later partition) into state a, as a merge job does."""
+    poison = a.poison | b.poison
+    with np.errstate(all="ignore"):
+        use_b, mix, w, omw, new_l = merge_decision(a.s, a.lnw, a.empty, b.s, b.lnw, b.empty)
+        scaled = mul(b.o, w[:, None])
+        merged = fused(a.o, omw[:, None], f64(operand(scaled)))
+    o = np.where(use_b[:, None], b.o, np.where(mix[:, None], merged, a.o))
+    s = np.where(use_b | mix, b.s, a.s)
+    lnw = np.where(use_b, b.lnw, np.where(mix, new_l, a.lnw))
+    return RowState(s.astype(np.float32), lnw.astype(np.int64), o.astype(np.float32),
+                    a.empty & b.empty & ~poison, poison)
+
+
+# RESULTS
+
+
+def output_row(state, row):
+    d = state.o.shape[1]
+    if state.poison[row]:
+        return np.full(d, fp.BF16_NAN_BITS, np.uint16)
+    if state.empty[row]:
+        return np.zeros(d, np.uint16)
+    return fp.f32_to_bf16_bits(state.o[row])
+
+
+def pack_partial_state(state, row):
+    d = state.o.shape[1]
+    header = np.zeros(8, np.uint32)
+    body = np.zeros(d, np.uint32)
+    if state.poison[row]:
+        header[2] = 1 << (P["PSH_POISON_BIT"] - 64)
+        body[:] = FP32_NAN_BITS
+    elif state.empty[row]:
+        header[2] = 1 << (P["PSH_EMPTY_BIT"] - 64)
+    else:
+        header[0] = fp.f32_bits(state.s[row])
+        header[1] = int(state.lnw[row]) & 0xFFFFFFFF
+        body = fp.f32_bits(state.o[row])
+    return np.concatenate([header, body]).astype("<u4").view(np.uint8)
+
+
+def unpack_partial_states(records, d):
+    words = np.ascontiguousarray(records).view("<u4")
+    s = fp.bits_f32(words[:, 0]).copy()
+    o = fp.bits_f32(words[:, 8:8 + d]).copy()
+    lnw = words[:, 1].astype(np.int64)
+    lnw = np.where(lnw >= 1 << 31, lnw - (1 << 32), lnw)
+    flags = words[:, 2]
+    poison = ((flags >> (P["PSH_POISON_BIT"] - 64)) & 1) == 1
+    with np.errstate(invalid="ignore"):
+        poison |= ~np.isfinite(s) | ~np.isfinite(o).all(axis=1)
+    empty = (((flags >> (P["PSH_EMPTY_BIT"] - 64)) & 1) == 1) & ~poison
+    return RowState(s, lnw, o, empty, poison)

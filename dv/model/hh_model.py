@@ -1,0 +1,428 @@
+import dataclasses
+
+import numpy as np
+
+import hh_arith as arith
+import hh_fp as fp
+from hh_desc import Descriptor, pack_completion
+from hh_params import P
+
+NUM_ROWS = 8
+ADDR_LIMIT = 1 << 48
+MAX_KV_HEADS = 64
+
+JOB_DECODE = P["JOB_DECODE"]
+JOB_PREFILL = P["JOB_PREFILL"]
+JOB_PARTITION = P["JOB_PARTITION"]
+JOB_MERGE = P["JOB_MERGE"]
+
+# REGISTERS
+
+
+@dataclasses.dataclass
+class Regs:
+    dring_base: int = 0
+    dring_log2: int = 0
+    cring_base: int = 0
+    cring_log2: int = 0
+    kpool_base: int = 0
+    vpool_base: int = 0
+    pool_pages: int = 0
+    page_stride: int = 0
+    kscale_base: int = 0
+    vscale_base: int = 0
+    scale_stride: int = 0
+    wdog_limit: int = 0
+
+    def writes(self):
+        pairs = []
+        for name, value in (("DRING_BASE", self.dring_base), ("CRING_BASE", self.cring_base),
+                            ("KPOOL_BASE", self.kpool_base), ("VPOOL_BASE", self.vpool_base),
+                            ("KSCALE_BASE", self.kscale_base),
+                            ("VSCALE_BASE", self.vscale_base)):
+            pairs.append((P[f"REG_{name}_LO"], value & 0xFFFFFFFF))
+            pairs.append((P[f"REG_{name}_HI"], value >> 32))
+        pairs += [(P["REG_DRING_SIZE"], self.dring_log2), (P["REG_CRING_SIZE"], self.cring_log2),
+                  (P["REG_POOL_PAGES"], self.pool_pages),
+                  (P["REG_PAGE_STRIDE"], self.page_stride),
+                  (P["REG_SCALE_STRIDE"], self.scale_stride),
+                  (P["REG_WDOG_LIMIT"], self.wdog_limit)]
+        return pairs
+
+
+# PARSE CHECKS
+
+
+def element_bytes(desc):
+    return fp.element_bytes(desc.dtype)
+
+
+def parse_check(desc, regs):
+    """Sub-code of the first failing parse check, 0 when the descriptor is accepted."""
+    op = desc.opcode
+    merge = op == JOB_MERGE
+    if op not in (JOB_DECODE, JOB_PREFILL, JOB_PARTITION, JOB_MERGE):
+        return P["MAL_OPCODE"]
+    if not merge and desc.dtype == 3:
+        return P["MAL_DTYPE"]
+    if not merge:
+        bf16 = desc.dtype == P["DTYPE_BF16"]
+        if desc.smode == 3 or (bf16 and desc.smode != 0) or (not bf16 and desc.smode == 0):
+            return P["MAL_SCALE_MODE"]
+    if desc.hd == 3:
+        return P["MAL_HEAD_DIM"]
+    if not merge and desc.ps == 3:
+        return P["MAL_PAGE_SIZE"]
+    if desc.group == 0 or desc.group > 8:
+        return P["MAL_GROUP"]
+    if desc.tokens == 0 or desc.tokens > 8 // desc.group or (op != JOB_PREFILL
+                                                            and desc.tokens != 1):
+        return P["MAL_TOKENS"]
+    kvfirst = 0 if merge else desc.kvfirst
+    if desc.kvheads == 0 or desc.kvheads > MAX_KV_HEADS or kvfirst + desc.kvheads > MAX_KV_HEADS:
+        return P["MAL_KV_HEADS"]
+    if op == JOB_PREFILL and desc.length == 0:
+        return P["MAL_LENGTH"]
+    if op == JOB_PREFILL:
+        if desc.qpos + desc.tokens > desc.length:
+            return P["MAL_POSITION"]
+    elif not merge and desc.qpos != 0:
+        return P["MAL_POSITION"]
+    if op in (JOB_DECODE, JOB_PREFILL):
+        if desc.part_pages or desc.part_count or desc.part_first:
+            return P["MAL_PARTITION"]
+    else:
+        pages_zero = desc.part_pages == 0 and not merge
+        if pages_zero or desc.part_count == 0 or desc.part_first + desc.part_count > 65536:
+            return P["MAL_PARTITION"]
+    aux_used = merge or desc.smode == P["SMODE_HEAD"]
+    out_align = 32 if op == JOB_PARTITION else 512
+    misaligned = desc.out_addr % out_align or (aux_used and desc.aux_addr % 32)
+    if not merge:
+        misaligned = misaligned or desc.bt_addr % 32 or desc.q_addr % 512
+    if misaligned:
+        return P["MAL_ALIGN"]
+    used = [desc.out_addr] + ([desc.aux_addr] if aux_used else [])
+    if not merge:
+        used += [desc.bt_addr, desc.q_addr]
+    if any(addr >= ADDR_LIMIT for addr in used):
+        return P["MAL_ADDR_RANGE"]
+    if not merge:
+        heads = desc.kvfirst + desc.kvheads
+        if heads * desc.page_size * desc.head_dim * element_bytes(desc) > regs.page_stride:
+            return P["MAL_SLICE_STRIDE"]
+        if desc.smode == P["SMODE_TOKEN"] and heads * desc.page_size * 4 > regs.scale_stride:
+            return P["MAL_SCALE_STRIDE"]
+    if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd2 or desc.rsvd3 or desc.rsvd7:
+        return P["MAL_RESERVED"]
+    return 0
+
+
+# ROWS AND PASSES
+
+
+@dataclasses.dataclass
+class Pass:
+    kvidx: int  # KV head index within the job
+    head: int  # absolute KV head
+    partition: int  # absolute partition, -1 for decode and prefill
+    rows: np.ndarray  # active rows
+    lo: np.ndarray  # first key per row
+    hi: np.ndarray  # last key per row, lo > hi is empty
+    kfirst: int
+    klast: int
+
+    @property
+    def empty(self):
+        return self.kfirst > self.klast
+
+
+def row_bounds(desc):
+    rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
+    token = np.arange(NUM_ROWS) // max(desc.group, 1)
+    if desc.opcode == JOB_PREFILL:
+        position = desc.qpos + token
+    else:
+        position = np.full(NUM_ROWS, desc.length - 1)
+    lo = np.maximum(0, position - desc.window + 1) if desc.window else np.zeros(NUM_ROWS, int)
+    hi = np.minimum(position, desc.length - 1)
+    lo = np.where(rows, lo, 1)
+    hi = np.where(rows, hi, 0)
+    return rows, lo.astype(np.int64), hi.astype(np.int64)
+
+
+def job_passes(desc):
+    rows, lo, hi = row_bounds(desc)
+    if desc.opcode == JOB_PARTITION:
+        span = desc.part_pages * desc.page_size
+        partitions = range(desc.part_first, desc.part_first + desc.part_count)
+    else:
+        span = None
+        partitions = [-1]
+    passes = []
+    for kvidx in range(desc.kvheads):
+        for partition in partitions:
+            row_lo, row_hi = lo, hi
+            if span is not None:
+                row_lo = np.maximum(lo, partition * span)
+                row_hi = np.minimum(hi, (partition + 1) * span - 1)
+            live = rows & (row_lo <= row_hi)
+            kfirst = int(row_lo[live].min()) if live.any() else 1
+            klast = int(row_hi[live].max()) if live.any() else 0
+            passes.append(Pass(kvidx, desc.kvfirst + kvidx, partition, rows, row_lo, row_hi,
+                               kfirst, klast))
+    return passes
+
+
+def needed_pages(desc, job_pass):
+    """Page indices of the sequence that hold a key of an active row of the pass."""
+    ps = desc.page_size
+    needed = set()
+    for r in np.flatnonzero(job_pass.rows):
+        if job_pass.lo[r] <= job_pass.hi[r]:
+            needed.update(range(int(job_pass.lo[r]) // ps, int(job_pass.hi[r]) // ps + 1))
+    return sorted(needed)
+
+
+# ADDRESSES
+
+
+def row_offset(desc, kvidx, row):
+    return (kvidx * desc.tokens * desc.group + row) * desc.head_dim * 2
+
+
+def psrec_bytes(desc):
+    return 32 + 4 * desc.head_dim
+
+
+def psrec_addr(desc, base, partition, kvidx, row):
+    return base + ((partition * desc.kvheads + kvidx) * 8 + row) * psrec_bytes(desc)
+
+
+def slice_bytes(desc):
+    return desc.page_size * desc.head_dim * element_bytes(desc)
+
+
+def page_slice_addr(desc, regs, pool_base, page, head):
+    return pool_base + page * regs.page_stride + head * slice_bytes(desc)
+
+
+def token_scale_addr(desc, regs, scale_base, page, head, token):
+    return scale_base + page * regs.scale_stride + (head * desc.page_size + token) * 4
+
+
+# RESULT OF ONE JOB
+
+
+@dataclasses.dataclass
+class JobResult:
+    dindex: int
+    desc: Descriptor
+    code: int = 0
+    subcode: int = 0
+    nonfinite: bool = False
+    writes: list = dataclasses.field(default_factory=list)  # (address, bytes)
+    reads: list = dataclasses.field(default_factory=list)  # (code, first byte, last byte)
+    write_ranges: list = dataclasses.field(default_factory=list)  # (first byte, last byte)
+    rows: list = dataclasses.field(default_factory=list)  # per pass: RowState of the rows
+
+    def completion(self):
+        error = int(self.code != 0)
+        user_tag = 0 if self.code == P["ERR_DESC_READ"] else self.desc.user_tag
+        entry = pack_completion(user_tag=user_tag, error=error, nonfinite=int(self.nonfinite),
+                                code=self.code, subcode=self.subcode,
+                                dindex=self.dindex & 0xFFFF)
+        mask = 0xFFFFFFFF
+        if self.code:
+            # NONFINITE of a job that ends with an error code is not specified, and it
+            # shares byte 2 with ERROR, which JOBS_FAILED covers.
+            mask &= ~(1 << 2)
+        return entry, mask
+
+
+def _overlaps(ranges, faults, kind):
+    for lo, hi, fault_kind in faults:
+        if fault_kind != kind:
+            continue
+        for item in ranges:
+            first, last = item[-2], item[-1]
+            if first <= hi and lo <= last:
+                return item
+    return None
+
+
+# JOB MODEL
+
+
+def run_job(desc_bytes, regs, mem, dindex, faults=()):
+    """Expected writes and completion of one descriptor.
+
+    faults lists (first byte, last byte, "R" or "W") ranges answered with an error. A job
+    keeps the first fault it sees, which the model cannot time, so with several faults the
+    lowest code is returned and the caller must make sure that it is also the first.
+    """
+    desc = Descriptor.unpack(desc_bytes)
+    result = JobResult(dindex=dindex, desc=desc)
+    slot = regs.dring_base + 64 * (dindex % (1 << regs.dring_log2))
+    if _overlaps([(slot, slot + 63)], faults, "R"):
+        result.code = P["ERR_DESC_READ"]
+        return result
+    result.subcode = parse_check(desc, regs)
+    if result.subcode:
+        result.code = P["ERR_DESC_MALFORMED"]
+        return result
+
+    if desc.opcode == JOB_MERGE:
+        _run_merge(desc, regs, mem, result)
+    else:
+        _run_attention(desc, regs, mem, result)
+
+    fault_read = _overlaps(result.reads, faults, "R")
+    fault_write = _overlaps(result.write_ranges, faults, "W")
+    codes = []
+    if result.code:
+        codes.append(result.code)
+    if fault_read:
+        codes.append(fault_read[0])
+    if fault_write:
+        codes.append(P["ERR_OUT_WRITE"])
+    if codes:
+        result.code = min(codes)
+        result.nonfinite = False
+        result.writes = []
+    return result
+
+
+def _queries(desc, mem, job_pass, result):
+    d = desc.head_dim
+    raw = np.zeros((NUM_ROWS, d), dtype=np.uint16)
+    for r in np.flatnonzero(job_pass.rows):
+        addr = desc.q_addr + row_offset(desc, job_pass.kvidx, r)
+        raw[r] = mem.read(addr, 2 * d).view("<u2")
+        result.reads.append((P["ERR_Q_READ"], addr, addr + 2 * d - 1))
+    return raw
+
+
+def _head_scales(desc, mem, head, result):
+    if desc.smode != P["SMODE_HEAD"]:
+        return None
+    addr = desc.aux_addr + 8 * head
+    result.reads.append((P["ERR_Q_READ"], addr, addr + 7))
+    return mem.read(addr, 8).view("<u4").copy()
+
+
+def _pass_keys(desc, regs, mem, job_pass, result):
+    """K and V codes and scales of keys kfirst to klast, and the out-of-pool cut."""
+    d = desc.head_dim
+    ps = desc.page_size
+    eb = element_bytes(desc)
+    count = job_pass.klast - job_pass.kfirst + 1
+    k_raw = np.zeros((count, d), dtype=np.uint16)
+    v_raw = np.zeros((count, d), dtype=np.uint16)
+    k_scale = np.zeros(count, dtype=np.uint32)
+    v_scale = np.zeros(count, dtype=np.uint32)
+    word = "<u2" if eb == 2 else "u1"
+    for index in needed_pages(desc, job_pass):
+        entry_addr = desc.bt_addr + 4 * index
+        result.reads.append((P["ERR_BT_READ"], entry_addr, entry_addr + 3))
+        page = int(mem.read_u32(entry_addr)[0])
+        if page >= regs.pool_pages:
+            return None, index
+        first = max(job_pass.kfirst, index * ps)
+        last = min(job_pass.klast, index * ps + ps - 1)
+        tokens = slice(first - index * ps, last - index * ps + 1)
+        keys = slice(first - job_pass.kfirst, last - job_pass.kfirst + 1)
+        ntok = last - first + 1
+        for pool_base, raw, code in ((regs.kpool_base, k_raw, P["ERR_K_READ"]),
+                                     (regs.vpool_base, v_raw, P["ERR_V_READ"])):
+            addr = page_slice_addr(desc, regs, pool_base, page, job_pass.head)
+            addr += tokens.start * d * eb
+            raw[keys] = mem.read(addr, ntok * d * eb).view(word).reshape(ntok, d)
+            result.reads.append((code, addr, addr + ntok * d * eb - 1))
+        if desc.smode == P["SMODE_TOKEN"]:
+            for scale_base, scales, code in ((regs.kscale_base, k_scale, P["ERR_K_READ"]),
+                                             (regs.vscale_base, v_scale, P["ERR_V_READ"])):
+                addr = token_scale_addr(desc, regs, scale_base, page, job_pass.head,
+                                        tokens.start)
+                scales[keys] = mem.read_u32(addr, ntok)
+                result.reads.append((code, addr, addr + 4 * ntok - 1))
+    return (k_raw, v_raw, k_scale, v_scale), None
+
+
+def _run_attention(desc, regs, mem, result):
+    d = desc.head_dim
+    for job_pass in job_passes(desc):
+        rows = job_pass.rows
+        state = arith.empty_state(NUM_ROWS, d)
+        if not job_pass.empty:
+            queries = _queries(desc, mem, job_pass, result)
+            head_scales = _head_scales(desc, mem, job_pass.head, result)
+            keys, cut = _pass_keys(desc, regs, mem, job_pass, result)
+            if cut is not None:
+                result.code = P["ERR_BT_OUT_OF_POOL"]
+                return
+            k_raw, v_raw, k_scale, v_scale = keys
+            if desc.smode == P["SMODE_HEAD"]:
+                k_scale[:] = head_scales[0]
+                v_scale[:] = head_scales[1]
+            elif desc.smode == P["SMODE_NONE"]:
+                k_scale[:] = P["FP32_ONE"]
+                v_scale[:] = P["FP32_ONE"]
+            positions = np.arange(job_pass.kfirst, job_pass.klast + 1)
+            attend = (rows[:, None] & (positions[None, :] >= job_pass.lo[:, None])
+                      & (positions[None, :] <= job_pass.hi[:, None]))
+            state = arith.attention_pass(queries, k_raw, v_raw, k_scale, v_scale, desc.dtype,
+                                         desc.smscale, attend)
+        result.rows.append((job_pass, state))
+        _write_pass(desc, job_pass, state, result)
+
+
+def _write_pass(desc, job_pass, state, result):
+    d = desc.head_dim
+    for r in np.flatnonzero(job_pass.rows):
+        if state.poison[r]:
+            result.nonfinite = True
+        if desc.opcode == JOB_PARTITION:
+            addr = psrec_addr(desc, desc.out_addr, job_pass.partition, job_pass.kvidx, r)
+            data = arith.pack_partial_state(state, r)
+        else:
+            addr = desc.out_addr + row_offset(desc, job_pass.kvidx, r)
+            data = arith.output_row(state, r).view(np.uint8)
+        result.writes.append((addr, data))
+        result.write_ranges.append((addr, addr + data.size - 1))
+
+
+def _run_merge(desc, regs, mem, result):
+    d = desc.head_dim
+    rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
+    size = psrec_bytes(desc)
+    for kvidx in range(desc.kvheads):
+        states = []
+        for partition in range(desc.part_first, desc.part_first + desc.part_count):
+            records = np.zeros((NUM_ROWS, size), dtype=np.uint8)
+            for r in np.flatnonzero(rows):
+                addr = psrec_addr(desc, desc.aux_addr, partition, kvidx, r)
+                records[r] = mem.read(addr, size)
+                result.reads.append((P["ERR_PS_READ"], addr, addr + size - 1))
+            states.append(arith.unpack_partial_states(records, d))
+        state = states[0]
+        for other in states[1:]:
+            state = arith.merge_states(state, other)
+        job_pass = Pass(kvidx, kvidx, -1, rows, np.zeros(NUM_ROWS, int), np.zeros(NUM_ROWS, int),
+                        0, 0)
+        result.rows.append((job_pass, state))
+        _write_pass(desc, job_pass, state, result)
+
+
+# RING OF JOBS
+
+
+def run_ring(descs, regs, mem, first_index=0, faults=()):
+    """Runs descriptors in ring order against one memory, applying each job's writes."""
+    results = []
+    for offset, desc_bytes in enumerate(descs):
+        result = run_job(desc_bytes, regs, mem, first_index + offset, faults)
+        for addr, data in result.writes:
+            mem.write(addr, data)
+        results.append(result)
+    return results

@@ -1,0 +1,956 @@
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+import accuracy
+import gen_pwl_tables
+import hh_arith as arith
+import gen_case
+import hh_fp as fp
+import hh_model as model
+from gen_case import BF16, FP8, INT8, CaseBuilder
+from hh_desc import Descriptor, pack_completion, unpack_fields, CMPL_FIELDS
+from hh_mem import read_case_memory
+from hh_params import P
+
+
+def bits_at(data, lsb, width):
+    word = int.from_bytes(bytes(data), "little")
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def applied(case):
+    """Memory after every job's writes, for reading the outputs back by address."""
+    for result in case.results:
+        for addr, data in result.writes:
+            case.mem.write(addr, data)
+    return case
+
+
+# LAYOUTS
+
+
+def test_descriptor_fields_sit_at_include_positions():
+    desc = Descriptor(opcode=3, dtype=2, smode=1, hd=2, ps=1, fence=1, group=5, tokens=1,
+                      kvheads=64, length=0xABCDEF, qpos=0x123456, window=0x654321,
+                      part_pages=0x1234, part_count=0x5678, part_first=0x9ABC,
+                      user_tag=0xDEF0, smscale=0x3E000000, kvfirst=0x2A,
+                      bt_addr=0x1234_5678_9AC0, q_addr=0xFFFF_FFFF_FE00,
+                      out_addr=0x8000_0000_0020, aux_addr=0x20)
+    data = desc.pack()
+    assert data.size == 64
+    assert bits_at(data, 0, 4) == 3
+    assert bits_at(data, 4, 2) == 2
+    assert bits_at(data, 6, 2) == 1
+    assert bits_at(data, 8, 2) == 2
+    assert bits_at(data, 10, 2) == 1
+    assert bits_at(data, 12, 1) == 1
+    assert bits_at(data, 16, 4) == 5
+    assert bits_at(data, 24, 7) == 64
+    assert bits_at(data, 32, 24) == 0xABCDEF
+    assert bits_at(data, 64, 24) == 0x123456
+    assert bits_at(data, 96, 24) == 0x654321
+    assert bits_at(data, 128, 16) == 0x1234
+    assert bits_at(data, 144, 16) == 0x5678
+    assert bits_at(data, 160, 16) == 0x9ABC
+    assert bits_at(data, 176, 16) == 0xDEF0
+    assert bits_at(data, 192, 32) == 0x3E000000
+    assert bits_at(data, 224, 6) == 0x2A
+    assert bits_at(data, 256, 64) == 0x1234_5678_9AC0
+    assert bits_at(data, 320, 64) == 0xFFFF_FFFF_FE00
+    assert bits_at(data, 384, 64) == 0x8000_0000_0020
+    assert bits_at(data, 448, 64) == 0x20
+    assert Descriptor.unpack(data) == desc
+
+
+def test_completion_entry_fields():
+    entry = pack_completion(user_tag=0xBEEF, error=1, nonfinite=1, code=0x0A, subcode=0x0E,
+                            dindex=0x1234)
+    assert entry.size == 32
+    assert bits_at(entry, 0, 16) == 0xBEEF
+    assert bits_at(entry, 16, 1) == 1
+    assert bits_at(entry, 17, 1) == 1
+    assert bits_at(entry, 18, 6) == 0
+    assert bits_at(entry, 24, 8) == 0x0A
+    assert bits_at(entry, 32, 8) == 0x0E
+    assert bits_at(entry, 40, 8) == 0
+    assert bits_at(entry, 48, 16) == 0x1234
+    assert bits_at(entry, 64, 192) == 0
+    assert unpack_fields(entry, CMPL_FIELDS)["dindex"] == 0x1234
+
+
+def test_query_and_output_offsets():
+    desc = Descriptor(opcode=P["JOB_PREFILL"], hd=P["HD_64"], group=2, tokens=3, kvheads=4)
+    # token t, member g of KV head index k at ((k T + t) G + g) 2 d
+    for k in range(4):
+        for t in range(3):
+            for g in range(2):
+                assert model.row_offset(desc, k, t * 2 + g) == ((k * 3 + t) * 2 + g) * 128
+
+
+def test_partial_state_record_address():
+    desc = Descriptor(opcode=P["JOB_PARTITION"], hd=P["HD_128"], kvheads=3)
+    assert model.psrec_bytes(desc) == 32 + 512
+    assert model.psrec_addr(desc, 0x1000, 2, 1, 5) == 0x1000 + ((2 * 3 + 1) * 8 + 5) * 544
+
+
+def test_page_and_scale_addresses():
+    desc = Descriptor(dtype=BF16, hd=P["HD_256"], ps=P["PS_32"])
+    regs = model.Regs(page_stride=0x40000, scale_stride=0x400)
+    assert model.slice_bytes(desc) == 32 * 256 * 2
+    assert model.page_slice_addr(desc, regs, 0x1000000, 7, 3) == 0x1000000 + 7 * 0x40000 + 3 * 16384
+    assert model.token_scale_addr(desc, regs, 0x2000, 5, 2, 9) == 0x2000 + 5 * 0x400 + (64 + 9) * 4
+
+
+def test_case_memory_round_trip(tmp_path):
+    case = gen_case.build("dr1_merge")
+    case.write(tmp_path / "case")
+    memory = read_case_memory(tmp_path / "case" / "mem.hex")
+    for addr, data in case.mem.beats():
+        assert np.array_equal(memory.read(addr, 32), data)
+    text = (tmp_path / "case" / "case.txt").read_text().splitlines()
+    assert text[0] == "seed 22"
+    assert text[-1] == "end"
+    lines = (tmp_path / "case" / "expect_cmpl.hex").read_text().split()
+    assert len(lines[0]) == 64 and lines[1] == "FFFFFFFF"
+
+
+# NUMBER FORMATS
+
+
+def test_bf16_rounding_is_nearest_even_and_saturates():
+    values = np.array([0x3F808000, 0x3F818000, 0x3F808001, 0x7F7FFFFF, 0xFF7F8000, 0x7F800000,
+                       0x7FC12345, 0x80000000], np.uint32)
+    expected = [0x3F80, 0x3F82, 0x3F81, 0x7F7F, 0xFF7F, 0x7F7F, 0x7FC0, 0x8000]
+    assert list(fp.f32_to_bf16_bits(fp.bits_f32(values))) == expected
+
+
+def test_element_decode_matches_value():
+    for dtype, codes in ((FP8, np.arange(256)), (INT8, np.arange(256)),
+                         (BF16, np.arange(0, 65536, 7))):
+        sign, mag, exp = fp.decode_element(codes, dtype)
+        finite = ~fp.element_nonfinite(codes, dtype)
+        value = np.where(sign == 1, -1.0, 1.0) * mag * np.exp2(exp.astype(float))
+        with np.errstate(invalid="ignore"):
+            assert np.array_equal(value[finite], fp.element_values(codes, dtype)[finite])
+        assert mag.max() < 256
+
+
+def test_nonfinite_codes():
+    assert list(np.flatnonzero(fp.element_nonfinite(np.arange(256), FP8))) == [0x7F, 0xFF]
+    assert not fp.element_nonfinite(np.arange(256), INT8).any()
+    flagged = fp.element_nonfinite(np.array([0x7F80, 0xFF80, 0x7FC0, 0x7F7F]), BF16)
+    assert list(flagged) == [True, True, True, False]
+
+
+# PARSE CHECKS
+
+
+def valid_decode():
+    return Descriptor(opcode=P["JOB_DECODE"], dtype=FP8, smode=1, hd=1, ps=0, group=8, tokens=1,
+                      kvheads=2, length=100, bt_addr=0x1000, q_addr=0x2000, out_addr=0x4000,
+                      aux_addr=0x6000)
+
+
+REGS = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256)
+
+MALFORMED = [
+    ("MAL_OPCODE", dict(opcode=0)), ("MAL_OPCODE", dict(opcode=5)),
+    ("MAL_DTYPE", dict(dtype=3)),
+    ("MAL_SCALE_MODE", dict(smode=3)), ("MAL_SCALE_MODE", dict(smode=0)),
+    ("MAL_SCALE_MODE", dict(dtype=BF16, smode=1)),
+    ("MAL_HEAD_DIM", dict(hd=3)),
+    ("MAL_PAGE_SIZE", dict(ps=3)),
+    ("MAL_GROUP", dict(group=0)), ("MAL_GROUP", dict(group=9)),
+    ("MAL_TOKENS", dict(tokens=0)), ("MAL_TOKENS", dict(tokens=2, group=4)),
+    ("MAL_TOKENS", dict(opcode=P["JOB_PREFILL"], group=3, tokens=3)),
+    ("MAL_KV_HEADS", dict(kvheads=0)), ("MAL_KV_HEADS", dict(kvheads=65)),
+    ("MAL_KV_HEADS", dict(kvfirst=63, kvheads=2)),
+    ("MAL_LENGTH", dict(opcode=P["JOB_PREFILL"], length=0)),
+    ("MAL_POSITION", dict(opcode=P["JOB_PREFILL"], qpos=99, tokens=2, group=4)),
+    ("MAL_POSITION", dict(qpos=1)),
+    ("MAL_POSITION", dict(opcode=P["JOB_PARTITION"], qpos=1, part_pages=1, part_count=1)),
+    ("MAL_PARTITION", dict(opcode=P["JOB_MERGE"], part_count=0)),
+    ("MAL_PARTITION", dict(opcode=P["JOB_MERGE"], part_count=2, part_first=65535)),
+    ("MAL_PARTITION", dict(part_first=1)),
+    ("MAL_PARTITION", dict(opcode=P["JOB_PARTITION"], part_pages=0, part_count=1)),
+    ("MAL_PARTITION", dict(opcode=P["JOB_PARTITION"], part_pages=1, part_count=0)),
+    ("MAL_PARTITION", dict(opcode=P["JOB_PARTITION"], part_pages=1, part_count=2,
+                           part_first=65535)),
+    ("MAL_ALIGN", dict(bt_addr=0x1004)), ("MAL_ALIGN", dict(aux_addr=0x6010)),
+    ("MAL_ALIGN", dict(q_addr=0x2100)), ("MAL_ALIGN", dict(out_addr=0x4020)),
+    ("MAL_ADDR_RANGE", dict(q_addr=1 << 48)), ("MAL_ADDR_RANGE", dict(aux_addr=1 << 63)),
+    ("MAL_SLICE_STRIDE", dict(kvfirst=7, kvheads=2)),
+    ("MAL_SLICE_STRIDE", dict(dtype=BF16, smode=0, kvheads=5)),
+    ("MAL_SCALE_STRIDE", dict(smode=2, kvfirst=3, kvheads=2)),
+    ("MAL_RESERVED", dict(rsvd0=1)), ("MAL_RESERVED", dict(rsvd0b=1)),
+    ("MAL_RESERVED", dict(rsvd1=0x80)), ("MAL_RESERVED", dict(rsvd2=1)),
+    ("MAL_RESERVED", dict(rsvd3=1)), ("MAL_RESERVED", dict(rsvd7=1 << 25)),
+]
+
+
+@pytest.mark.parametrize("name, fields", MALFORMED)
+def test_each_parse_check_rejects(name, fields):
+    desc = valid_decode()
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    assert model.parse_check(desc, REGS) == P[name]
+    result = model.run_job(desc.pack(), REGS, gen_case.Memory(), 5)
+    assert result.code == P["ERR_DESC_MALFORMED"]
+    assert result.writes == [] and result.reads == []
+    entry, mask = result.completion()
+    assert bits_at(entry, 16, 1) == 1 and bits_at(entry, 24, 8) == 1
+    assert bits_at(entry, 32, 8) == P[name] and bits_at(entry, 48, 16) == 5
+    assert mask == 0xFFFFFFFB
+
+
+def test_valid_descriptors_pass():
+    assert model.parse_check(valid_decode(), REGS) == 0
+    desc = valid_decode()
+    desc.opcode = P["JOB_PARTITION"]
+    desc.part_pages = 4
+    desc.part_count = 2
+    desc.part_first = 65534
+    desc.out_addr = 0x4020
+    assert model.parse_check(desc, REGS) == 0
+    desc = valid_decode()
+    desc.kvfirst = 6
+    desc.kvheads = 2
+    assert model.parse_check(desc, REGS) == 0
+    desc = valid_decode()
+    desc.smode = P["SMODE_TOKEN"]
+    desc.aux_addr = (1 << 60) + 3
+    assert model.parse_check(desc, REGS) == 0
+    desc.smode = P["SMODE_HEAD"]
+    assert model.parse_check(desc, REGS) == P["MAL_ALIGN"]
+
+
+def test_checks_in_order():
+    desc = valid_decode()
+    desc.rsvd7 = 1
+    desc.q_addr = 0x2002
+    desc.group = 0
+    assert model.parse_check(desc, REGS) == P["MAL_GROUP"]
+    desc.group = 8
+    assert model.parse_check(desc, REGS) == P["MAL_ALIGN"]
+    desc.q_addr = 0x2000
+    assert model.parse_check(desc, REGS) == P["MAL_RESERVED"]
+
+
+def test_merge_skips_ignored_fields():
+    desc = Descriptor(opcode=P["JOB_MERGE"], dtype=3, smode=3, hd=1, ps=3, group=4, tokens=1,
+                      kvheads=2, kvfirst=63, length=0, window=5, part_pages=0, part_count=3,
+                      qpos=7,
+                      smscale=0x7FC00000, bt_addr=1 << 60, q_addr=3, out_addr=0x400,
+                      aux_addr=0x800)
+    assert model.parse_check(desc, model.Regs()) == 0
+
+
+# ROWS, BOUNDS AND FOLDING
+
+
+def test_prefill_rows_fold_tokens_and_heads():
+    desc = Descriptor(opcode=P["JOB_PREFILL"], group=2, tokens=3, length=50, qpos=20, window=4)
+    rows, lo, hi = model.row_bounds(desc)
+    assert list(rows) == [True] * 6 + [False] * 2
+    assert list(hi[:6]) == [20, 20, 21, 21, 22, 22]
+    assert list(lo[:6]) == [17, 17, 18, 18, 19, 19]
+
+
+def test_decode_rows_and_window():
+    desc = Descriptor(group=5, length=10, window=3)
+    rows, lo, hi = model.row_bounds(desc)
+    assert rows.sum() == 5
+    assert list(lo[:5]) == [7] * 5 and list(hi[:5]) == [9] * 5
+    desc.length = 0
+    rows, lo, hi = model.row_bounds(desc)
+    assert (lo[rows] > hi[rows]).all()
+
+
+def test_partition_passes_clip_rows_and_order():
+    desc = Descriptor(opcode=P["JOB_PARTITION"], ps=P["PS_16"], group=2, kvheads=2, length=100,
+                      window=20, part_pages=2, part_count=4, part_first=0)
+    passes = model.job_passes(desc)
+    assert [(p.kvidx, p.partition) for p in passes] == [(k, q) for k in range(2)
+                                                         for q in range(4)]
+    # keys 80 to 99: partition 2 (64 to 95) and 3 (96 to 127)
+    assert [p.empty for p in passes[:4]] == [True, True, False, False]
+    assert (passes[2].kfirst, passes[2].klast) == (80, 95)
+    assert (passes[3].kfirst, passes[3].klast) == (96, 99)
+    assert model.needed_pages(desc, passes[2]) == [5]
+    assert model.needed_pages(desc, passes[3]) == [6]
+
+
+def test_window_skips_pages():
+    case = CaseBuilder(3)
+    seq = case.add_sequence(200, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=2, window=30))
+    case.run()
+    pages = {addr for code, addr, _ in case.results[0].reads if code == P["ERR_BT_READ"]}
+    assert pages == {seq.bt_addr + 4 * i for i in (10, 11, 12)}
+
+
+def test_inactive_rows_write_nothing():
+    case = gen_case.build("decode_heads")
+    for result in case.results:
+        desc = result.desc
+        span = desc.kvheads * desc.group * desc.head_dim * 2
+        for addr, data in result.writes:
+            assert desc.out_addr <= addr and addr + data.size <= desc.out_addr + span
+        assert len(result.writes) == desc.kvheads * desc.group
+
+
+# NUMERICS AGAINST FLOAT64
+
+
+def check_against_f64(case, result, p999=accuracy.TARGET_P999, worst=accuracy.TARGET_MAX):
+    for job_pass, state in result.rows:
+        rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
+        if not attend.any():
+            continue
+        reference = accuracy.attention_f64(q, k, v, scale, attend)
+        has_key = attend.any(axis=1)
+        error = np.abs(state.o[rows][has_key] - reference[has_key]) / np.abs(v).max()
+        assert np.percentile(error, 99.9) <= p999
+        assert error.max() <= worst
+
+
+@pytest.mark.parametrize("dtype", [FP8, INT8, BF16])
+def test_decode_within_target(dtype):
+    case = gen_case.build({FP8: "decode_fp8", INT8: "decode_int8", BF16: "decode_bf16"}[dtype])
+    for result in case.results:
+        assert result.code == 0
+        check_against_f64(case, result)
+
+
+@pytest.mark.parametrize("name", ["prefill", "dims", "decode_heads", "window", "partition_wide",
+                                  "dr6_token_scales", "reset_decode", "merge_group1",
+                                  "decode_group1"])
+def test_scenario_within_target(name):
+    case = gen_case.build(name)
+    for result in case.results:
+        assert result.code == 0
+        if result.desc.opcode != P["JOB_MERGE"]:
+            check_against_f64(case, result)
+
+
+def test_accuracy_targets_can_fail():
+    good = {name: (2.0 ** -10, 2.0 ** -8) for name in ("fp32_f64", "fp32_ort", "split_f64")}
+    assert accuracy.within_target(good)
+    assert not accuracy.within_target(dict(good, fp32_f64=(2.0 ** -8.9, 2.0 ** -8)))
+    assert not accuracy.within_target(dict(good, fp32_ort=(2.0 ** -10, 2.0 ** -6.9)))
+    assert not accuracy.within_target(dict(good, split_f64=(2.0 ** -8, 2.0 ** -8)))
+
+
+def test_references_agree():
+    rng = np.random.default_rng(2)
+    q, k, v = rng.standard_normal((8, 64)), rng.standard_normal((50, 64)), rng.standard_normal(
+        (50, 64))
+    attend = rng.random((8, 50)) < 0.7
+    reference = accuracy.attention_f64(q, k, v, 0.3, attend)
+    assert np.abs(reference - accuracy.attention_ort(q, k, v, 0.3, attend)).max() < 1e-12
+    row = 3
+    logits = q[row] @ k[attend[row]].T * 0.3
+    weights = np.exp(logits - logits.max())
+    assert np.allclose(reference[row], weights @ v[attend[row]] / weights.sum())
+
+
+@pytest.mark.parametrize("seed", [31, 32, 33])
+def test_random_mix_within_target(seed):
+    case = gen_case.build("random_mix", seed)
+    assert not any(result.code for result in case.results)
+    for result in case.results:
+        if result.desc.opcode != P["JOB_MERGE"]:
+            check_against_f64(case, result)
+    lines = case.script(1000)
+    waits = [int(line.split()[1]) for line in lines if line.startswith("wait_cmpl")]
+    assert waits == list(range(4, len(case.descs), 4)) + [len(case.descs)]
+
+
+def test_dr1_substream_keeps_both_keys():
+    case = applied(gen_case.build("dr1_substream"))
+    result = case.results[0]
+    job_pass, state = result.rows[0]
+    _, _, _, v, _, _ = accuracy.pass_inputs(case, result, job_pass)
+    expected = (v[0] + v[8]) / 2
+    assert np.abs(state.o[0] - expected).max() <= 2.0 ** -9 * np.abs(v).max()
+    check_against_f64(case, result)
+
+
+def test_dr1_merge_keeps_first_key():
+    case = applied(gen_case.build("dr1_merge"))
+    result = case.results[0]
+    job_pass, state = result.rows[0]
+    _, _, _, v, _, _ = accuracy.pass_inputs(case, result, job_pass)
+    assert np.abs(state.o[0] - v[0]).max() <= 2.0 ** -9 * np.abs(v).max()
+
+
+def test_score_steps_within_target():
+    case = gen_case.build("score_steps")
+    for result in case.results:
+        assert not np.isnan(result.rows[0][1].o).any()
+        check_against_f64(case, result)
+
+
+def test_partition_merge_matches_decode():
+    case = gen_case.build("partition")
+    part, merge, decode = case.results
+    for (_, merged), (job_pass, whole) in zip(merge.rows, decode.rows):
+        rows = np.flatnonzero(job_pass.rows)
+        v_max = np.abs(accuracy.pass_inputs(case, decode, job_pass)[3]).max()
+        assert np.abs(merged.o[rows] - whole.o[rows]).max() <= 2.0 ** -9 * v_max
+    check_against_f64(case, decode)
+
+
+def test_partition_wide_merges_match_whole_context():
+    case = gen_case.build("partition_wide")
+    for part, merge in (case.results[0:2], case.results[2:4]):
+        desc = part.desc
+        assert len(part.writes) == desc.kvheads * desc.part_count * desc.group
+        first = min(addr for addr, _ in part.writes)
+        assert first == model.psrec_addr(desc, desc.out_addr, desc.part_first, 0, 0)
+        for (job_pass, merged) in merge.rows:
+            rows = np.flatnonzero(job_pass.rows)
+            whole = model.Pass(job_pass.kvidx, desc.kvfirst + job_pass.kvidx, -1, job_pass.rows,
+                               *model.row_bounds(desc)[1:], 0, desc.length - 1)
+            lo = desc.part_first * desc.part_pages * desc.page_size
+            hi = min(desc.length, (desc.part_first + desc.part_count) * desc.part_pages
+                     * desc.page_size) - 1
+            whole.lo = np.maximum(whole.lo, lo)
+            whole.hi = np.minimum(whole.hi, hi)
+            whole.kfirst, whole.klast = lo, hi
+            _, q, k, v, scale, attend = accuracy.pass_inputs(case, part, whole)
+            reference = accuracy.attention_f64(q, k, v, scale, attend)
+            error = np.abs(merged.o[rows] - reference) / np.abs(v).max()
+            assert error.max() <= 2.0 ** -9
+
+
+def test_zero_length_writes_zeros_and_empty_states():
+    case = gen_case.build("zero_length")
+    decode, part, merge, _ = case.results
+    assert all(not data.any() for _, data in decode.writes)
+    for _, data in part.writes:
+        header = data[:32].view("<u4")
+        assert header[2] == 1 and not data[32:].any()
+    assert all(not data.any() for _, data in merge.writes)
+    assert not any(r.code for r in case.results)
+
+
+# NON-FINITE INPUTS AND FAULTS
+
+
+def test_nan_key_poisons_only_attending_rows():
+    case = gen_case.build("nonfinite")
+    shared, prefill, query, part, merge = case.results
+    assert shared.nonfinite and all((data.view("<u2") == 0x7FC0).all()
+                                    for _, data in shared.writes)
+    # key 60 is attended by tokens 60 to 63 of the prefill at positions 56 to 63
+    poisoned = [bool((data.view("<u2") == 0x7FC0).all()) for _, data in prefill.writes]
+    assert poisoned == [False] * 4 + [True] * 4
+    rows = [bool((data.view("<u2") == 0x7FC0).all()) for _, data in query.writes]
+    assert rows == [False, False, True, False] + [True] * 4
+    flags = [int(data[8]) for _, data in part.writes]
+    assert flags == [0, 0, 0, 0, 2, 2]
+    assert merge.nonfinite
+    assert all((data.view("<u2") == 0x7FC0).all() for _, data in merge.writes)
+
+
+def test_out_of_pool_aborts_before_reading_the_page():
+    case = gen_case.build("out_of_pool")
+    bad, good, bad_first, _ = case.results
+    assert bad.code == P["ERR_BT_OUT_OF_POOL"] and good.code == 0
+    assert bad_first.code == P["ERR_BT_OUT_OF_POOL"]
+    k_reads = [addr for code, addr, _ in bad.reads if code == P["ERR_K_READ"]]
+    assert len(k_reads) == 40
+    assert not [r for r in bad_first.reads if r[0] in (P["ERR_K_READ"], P["ERR_V_READ"])]
+    entry, mask = bad.completion()
+    assert bits_at(entry, 24, 8) == 3 and bits_at(entry, 16, 1) == 1
+
+
+def test_read_errors_get_their_codes():
+    case = gen_case.build("read_errors")
+    codes = [r.code for r in case.results]
+    assert codes == [2, 0, 4, 0, 5, 0, 6, 0, 7, 0, 7, 0, 5, 0, 6, 0, 0, 8, 0, 9, 0]
+    entry, _ = case.results[0].completion()
+    assert bits_at(entry, 0, 16) == 0
+
+
+def test_generated_case_expects_guards_and_rejections():
+    case = gen_case.build("malformed")
+    expect = case.expected()
+    for addr, size in case.guards:
+        assert (expect.mask.read(addr, size) == 1).all()
+        assert (expect.data.read(addr, size) == gen_case.SENTINEL).all()
+    for desc, result in zip(case.descs[:-1], case.results[:-1]):
+        addr, size = case.regions[id(desc)]
+        assert result.code == P["ERR_DESC_MALFORMED"]
+        assert (expect.data.read(addr, size) == gen_case.SENTINEL).all()
+
+
+# BIT-EXACT ARITHMETIC AGAINST SCALAR REFERENCES
+
+
+def r32_fraction(value):
+    """R32 of an exact rational, with Python integers only."""
+    if value == 0:
+        return 0.0
+    sign = -1 if value < 0 else 1
+    magnitude = abs(value)
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    while Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    while Fraction(2) ** (exponent + 1) <= magnitude:
+        exponent += 1
+    scaled = magnitude / Fraction(2) ** (exponent - 23)
+    integer = scaled.numerator // scaled.denominator
+    remainder = scaled - integer
+    if remainder > Fraction(1, 2) or (remainder == Fraction(1, 2) and integer % 2 == 1):
+        integer += 1
+    rounded = Fraction(integer) * Fraction(2) ** (exponent - 23)
+    if rounded > Fraction(float(np.finfo(np.float32).max)):
+        return sign * float(np.finfo(np.float32).max)
+    if rounded < Fraction(2) ** -126:
+        return 0.0
+    return sign * float(rounded)
+
+
+def random_f32(rng, count, low=-140, high=128):
+    exponents = rng.integers(low, high, size=count).astype(float)
+    values = rng.uniform(1, 2, size=count) * np.exp2(exponents) * rng.choice([-1, 1], count)
+    with np.errstate(over="ignore"):
+        values = values.astype(np.float32)
+    values[~np.isfinite(values)] = np.float32(3.0e38)
+    close = rng.random(count) < 0.3
+    values[close] = (values[close] * np.float32(1.0 + 2.0 ** -20)).astype(np.float32)
+    return values
+
+
+def flushed(value):
+    return 0.0 if abs(value) < 2.0 ** -126 else float(value)
+
+
+def test_r32_add_mul_against_fractions():
+    rng = np.random.default_rng(7)
+    a = random_f32(rng, 3000)
+    b = random_f32(rng, 3000)
+    b[:1000] = -a[:1000] * np.float32(1 + 2.0 ** -22)
+    b[1000:1500] = a[1000:1500] * np.float32(2.0 ** -30)
+    got_add = arith.add(a, b)
+    got_mul = arith.mul(a, b)
+    for i in range(a.size):
+        fa, fb = Fraction(flushed(a[i])), Fraction(flushed(b[i]))
+        assert float(got_add[i]) == r32_fraction(fa + fb), (a[i], b[i])
+        assert float(got_mul[i]) == r32_fraction(fa * fb), (a[i], b[i])
+        assert not np.signbit(got_add[i]) or got_add[i] != 0
+
+
+def test_fused_update_against_fractions():
+    rng = np.random.default_rng(8)
+    o = random_f32(rng, 2000, -60, 60)
+    omw = (rng.integers(0, 1 << 24, 2000) / 2.0 ** 24).astype(np.float32)
+    v = fp.element_values(rng.integers(0, 256, 2000), FP8)
+    v[~np.isfinite(v)] = 1.0
+    c = random_f32(rng, 2000, -60, 60)
+    got = arith.fused(o, omw, v * c.astype(np.float64))
+    for i in range(o.size):
+        exact = Fraction(float(o[i])) * Fraction(float(omw[i])) + Fraction(v[i]) * Fraction(
+            float(c[i]))
+        assert float(got[i]) == r32_fraction(exact)
+
+
+def decode_scalar(code, dtype):
+    code = int(code)
+    if dtype == INT8:
+        value = code - 256 if code >= 128 else code
+        return int(value < 0), abs(value), 0
+    if dtype == FP8:
+        e, m = (code >> 3) & 0xF, code & 7
+        return code >> 7, (8 if e else 0) + m, max(e, 1) - 10
+    e, m = (code >> 7) & 0xFF, code & 0x7F
+    return code >> 15, (128 if e else 0) + m, max(e, 1) - 134
+
+
+def chunk_scalar(q_codes, k_codes, dtype):
+    terms = []
+    for qc, kc in zip(q_codes, k_codes):
+        qs, qm, qe = decode_scalar(qc, BF16)
+        ks, km, ke = decode_scalar(kc, dtype)
+        if qm * km:
+            terms.append((qs ^ ks, qm * km, qe + ke))
+    if not terms:
+        return 0.0
+    top = max(e for _, _, e in terms)
+    total = 0
+    for sign, magnitude, exponent in terms:
+        aligned = (magnitude << 16) >> (top - exponent) if top - exponent < 32 else 0
+        total += -aligned if sign else aligned
+    return r32_fraction(Fraction(total) * Fraction(2) ** (top - 16))
+
+
+@pytest.mark.parametrize("dtype", [FP8, INT8, BF16])
+def test_chunk_sum_against_scalar(dtype):
+    rng = np.random.default_rng(9 + dtype)
+    rows, keys, d = 3, 6, 128
+    q = rng.integers(0, 1 << 16, size=(rows, d)).astype(np.uint16)
+    q[0] = fp.encode_elements(rng.standard_normal(d), BF16)
+    q[1, ::2] = 0
+    q = np.where(fp.element_nonfinite(q, BF16), 0x3F80, q).astype(np.uint16)
+    top = 1 << 16 if dtype == BF16 else 256
+    k = rng.integers(0, top, size=(keys, d))
+    k[0] = 0
+    k[1, 1:] = 0
+    k = np.where(fp.element_nonfinite(k, dtype), 1, k)
+    got = arith.dot_products(q, k, dtype)
+    for r in range(rows):
+        for n in range(keys):
+            assert float(got[r, n]) == chunk_scalar(q[r], k[n], dtype)
+
+
+def test_d256_adds_two_chunks():
+    rng = np.random.default_rng(4)
+    q = fp.encode_elements(rng.standard_normal((2, 256)), BF16)
+    k = rng.integers(0, 256, size=(3, 256))
+    k = np.where(fp.element_nonfinite(k, FP8), 0, k)
+    got = arith.dot_products(q, k, FP8)
+    for r in range(2):
+        for n in range(3):
+            c0 = chunk_scalar(q[r, :128], k[n, :128], FP8)
+            c1 = chunk_scalar(q[r, 128:], k[n, 128:], FP8)
+            assert float(got[r, n]) == r32_fraction(Fraction(c0) + Fraction(c1))
+
+
+def test_weight_units_match_table_evaluation():
+    x = np.arange(-6 << 24, (11 << 24) + 1, 4099, dtype=np.int64)
+    w, y = arith.sigmoid_units(x)
+    ref_w, ref_y = gen_pwl_tables.eval_sig(x, gen_pwl_tables.sigmoid_table())
+    assert np.array_equal(w, ref_w) and np.array_equal(y, ref_y)
+    exact = 1.0 / (1.0 + np.exp(-x / 2.0 ** 24))
+    assert np.abs(w / 2.0 ** 24 - exact).max() < 3.2e-5
+    assert np.abs(y / 2.0 ** 24 - np.log(exact)).max() < 8.3e-5
+    assert (w >= 41470).all() and (w < 1 << 24).all() and (y < 0).all()
+    xt = np.arange(-20 << 24, -6 << 24, 3001, dtype=np.int64)
+    tail_w, tail_r = arith.exp_tail(xt)
+    n, m, r = gen_pwl_tables.eval_tail(xt, gen_pwl_tables.exp2_table())
+    assert np.array_equal(tail_r, r)
+    assert np.array_equal(tail_w.astype(np.float64), m * np.exp2(n - 23.0))
+    assert np.abs(tail_w / np.exp(xt / 2.0 ** 24) - 1).max() < 2.4e-5
+
+
+def test_weight_regions_and_items():
+    x = np.array([12 << 24, (11 << 24) + 1, 11 << 24, 0, -6 << 24, (-6 << 24) - 1, -20 << 24,
+                  (-20 << 24) - 1], dtype=np.int64)
+    region, w, omw, new_l = arith.weights(x)
+    assert list(region) == [3, 3, 1, 1, 1, 2, 2, 0]
+    assert w[0] == 1 and omw[0] == 0 and new_l[0] == 0
+    assert w[-1] == 0 and omw[-1] == 1
+    sig_w = w[3].astype(np.float64) * 2 ** 24
+    assert sig_w == int(sig_w) and omw[3] == (2 ** 24 - sig_w) / 2 ** 24
+    _, r = arith.exp_tail(x[5:6])
+    assert new_l[5] == x[5] - r[0]
+
+
+def test_x_conversion_limits():
+    d = np.array([0.5, -1.0e4, 3.0e38, 2.0 ** -25, 3 * 2.0 ** -25, 127.99999], np.float32)
+    x = arith.x_of(d)
+    assert list(x[:5]) == [1 << 23, -128 << 24, 128 << 24, 0, 2]
+    assert x[5] == round(float(d[5]) * 2 ** 24)
+
+
+def test_dr1_worked_examples():
+    case = gen_case.build("dr1_merge")
+    state = case.results[0].rows[0][1]
+    assert state.s[0] == 20.0 and state.lnw[0] == -20 << 24 and not state.empty[0]
+    case = gen_case.build("dr1_substream")
+    state = case.results[0].rows[0][1]
+    assert state.s[0] == 0.0
+    assert state.lnw[0] == arith.sigmoid_units(np.array([0]))[1][0]
+
+
+def test_substream_merge_items():
+    rows = 8
+    s = np.zeros((4, rows), np.float32)
+    lnw = np.zeros((4, rows), np.int64)
+    empty = np.ones((4, rows), bool)
+    empty[0, 1] = False  # row 1: only substream 0, merges hold
+    empty[1, 2] = False  # row 2: only substream 1, copied into 0
+    empty[:, 3] = False  # row 3: four equal states, mixed
+    empty[:2, 4] = False
+    s[1, 4] = 100.0  # row 4: substream 1 takes over
+    poison = np.zeros(rows, bool)
+    poison[5] = True
+    empty[:, 5] = False
+    items, final = arith.substream_merge(s, lnw, empty, poison)
+    assert [(i.sub, i.sub_b) for i in items[:6]] == [(0, 1), (2, 3), (0, 1), (2, 3), (0, 2),
+                                                      (0, 2)]
+    ops = np.array([i.op for i in items[:6]])
+    assert list(ops[:, 1]) == [arith.OP_HOLD] * 6
+    assert list(ops[:, 2]) == [0, 0, arith.OP_COPY, 0, 0, 0]
+    assert list(ops[:, 3]) == [arith.OP_SCALE, arith.OP_SCALE, arith.OP_MERGE, arith.OP_MERGE,
+                               arith.OP_SCALE, arith.OP_MERGE]
+    assert list(ops[:, 4]) == [0, 0, arith.OP_COPY, 0, 0, 0]
+    assert list(ops[:, 5]) == [arith.OP_HOLD] * 6
+    s_end, lnw_end, empty_end, poison_end = final
+    assert list(empty_end) == [True, False, False, False, False, False, True, True]
+    assert s_end[4] == 100.0 and lnw_end[4] == 0
+    assert poison_end[5] and s_end[5] == 0 and lnw_end[5] == 0
+    assert items[6].op[5] == 2 and items[6].op[0] == 1
+    # four equal states: ln w = 2 ln sigma(0) through the table, about -ln 4
+    assert abs(lnw_end[3] / 2 ** 24 + np.log(4)) < 2e-4
+    for item in items[:6]:
+        assert (item.w[item.op == arith.OP_HOLD] == 0).all()
+        assert (item.omw[item.op == arith.OP_HOLD] == 1).all()
+        assert (item.w[item.op == arith.OP_COPY] == 1).all()
+
+
+def test_partial_state_round_trip():
+    case = gen_case.build("partition")
+    part = case.results[0]
+    for (job_pass, state), (addr, data) in zip(part.rows, part.writes[::4]):
+        record = arith.unpack_partial_states(data[None, :], 128)
+        assert record.s[0] == state.s[0] and record.lnw[0] == state.lnw[0]
+        assert np.array_equal(record.o[0], state.o[0])
+
+
+# SCALAR RECURRENCE, ONE ROW AT A TIME
+
+
+SIG_TABLE = gen_pwl_tables.sigmoid_table()
+EXP2_TABLE = gen_pwl_tables.exp2_table()
+
+
+def scalar_weights(x):
+    """(case, w, 1 - w, new L) of an argument x in format X, with Python integers."""
+    if x > 11 << 24:
+        return "take", Fraction(1), Fraction(0), 0
+    if x >= -6 << 24:
+        seg = (x >> 20) + 96
+        dx = (x >> 4) % (1 << 16)
+        sb, ss, lb, ls = (int(v) for v in SIG_TABLE[seg])
+        big_w = sb + ((ss * dx + (1 << 13)) >> 14)
+        y = lb + ((ls * dx + (1 << 11)) >> 12)
+        return "mix", Fraction(big_w, 1 << 24), Fraction((1 << 24) - big_w, 1 << 24), y
+    if x >= -20 << 24:
+        t = ((x >> 8) * 1512775) >> 20
+        n, f = t >> 16, t % (1 << 16)
+        eb, es = (int(v) for v in EXP2_TABLE[f >> 10])
+        m = eb + ((es * (f % 1024) + (1 << 7)) >> 8)
+        exact = Fraction(m) * Fraction(2) ** (n + 1)
+        r = exact.numerator // exact.denominator
+        rest = exact - r
+        if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and r % 2):
+            r += 1
+        return "mix", Fraction(m) * Fraction(2) ** (n - 23), Fraction((1 << 24) - r,
+                                                                       1 << 24), x - r
+    return "drop", Fraction(0), Fraction(1), 0
+
+
+def scalar_x(difference):
+    scaled = Fraction(difference) * (1 << 24)
+    base = scaled.numerator // scaled.denominator
+    rest = scaled - base
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and base % 2):
+        base += 1
+    return max(-128 << 24, min(128 << 24, base))
+
+
+def scalar_merge(a, b):
+    if b["empty"]:
+        return a
+    if a["empty"]:
+        return b
+    x = scalar_x(r32_fraction(Fraction(b["s"]) - Fraction(a["s"]))) + a["l"] - b["l"]
+    case, w, omw, y = scalar_weights(x)
+    if case == "take":
+        return b
+    if case == "drop":
+        return a
+    o = [r32_fraction(Fraction(oa) * omw + Fraction(r32_fraction(Fraction(ob) * w)))
+         for oa, ob in zip(a["o"], b["o"])]
+    return dict(s=b["s"], l=max(-(1 << 31), min((1 << 31) - 1, b["l"] + y)), empty=False, o=o)
+
+
+def scalar_row(scores, attend, values, v_scale):
+    """FP32 result and (s, L, empty) of one row, four substreams, merged at the end."""
+    subs = [dict(s=0.0, l=0, empty=True, o=[0.0] * len(values[0])) for _ in range(4)]
+    for i, score in enumerate(scores):
+        sub = subs[i % 4]
+        if not attend[i]:
+            continue
+        x = scalar_x(r32_fraction(Fraction(float(score)) - Fraction(sub["s"]))) + sub["l"]
+        case, w, omw, new_l = scalar_weights(x)
+        if sub["empty"] or case == "take":
+            sub.update(s=float(score), l=0, empty=False,
+                       o=[r32_fraction(Fraction(v) * Fraction(v_scale)) for v in values[i]])
+        elif case == "mix":
+            c = Fraction(r32_fraction(w * Fraction(v_scale)))
+            sub.update(s=float(score), l=new_l,
+                       o=[r32_fraction(Fraction(o) * omw + Fraction(v) * c)
+                          for o, v in zip(sub["o"], values[i])])
+
+    return scalar_merge(scalar_merge(subs[0], subs[1]), scalar_merge(subs[2], subs[3]))
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_recurrence_against_scalar_rows(seed):
+    rng = np.random.default_rng(seed)
+    rows, keys, lanes = 8, 90, 4
+    levels = np.array([0.0, 5.0, -5.0, 1.0e4, -1.0e4, 3.4028235e38, -3.4028235e38, 11.0, -20.0],
+                      np.float32)
+    scores = (rng.standard_normal((rows, keys)) * rng.choice([0.3, 4.0, 30.0], (rows, 1)))
+    scores = scores.astype(np.float32)
+    pick = rng.random((rows, keys)) < 0.15
+    scores[pick] = rng.choice(levels, pick.sum())
+    scores[7] = np.float32(0.01) * np.arange(keys, dtype=np.float32)
+    attend = rng.random((rows, keys)) < 0.85
+    v_codes = rng.integers(0, 256, (keys, lanes))
+    v_codes = np.where(fp.element_nonfinite(v_codes, FP8), 0, v_codes)
+    values = fp.element_values(v_codes, FP8)
+    v_scale = np.float32(0.0123)
+    items, merges, final = arith.weight_pass(scores, attend, np.zeros(keys, bool),
+                                             np.zeros(rows, bool), 4)
+    with np.errstate(all="ignore"):
+        o = arith.output_pass(items, merges, values, np.full(keys, v_scale), 4, rows, lanes)
+    for r in range(rows):
+        expected = scalar_row(scores[r], attend[r], values, float(v_scale))
+        assert bool(final[2][r]) == expected["empty"]
+        if expected["empty"]:
+            continue
+        assert float(final[0][r]) == expected["s"]
+        assert int(final[1][r]) == expected["l"]
+        assert [float(v) for v in o[0, r]] == expected["o"]
+
+
+# CASE FILES
+
+
+def regs_from_script(lines):
+    values = {}
+    for line in lines:
+        fields = line.split()
+        if fields and fields[0] == "reg":
+            values[int(fields[1], 16)] = int(fields[2], 16)
+
+    def wide(name):
+        return values.get(P[f"REG_{name}_LO"], 0) | values.get(P[f"REG_{name}_HI"], 0) << 32
+
+    return model.Regs(dring_base=wide("DRING_BASE"), dring_log2=values[P["REG_DRING_SIZE"]],
+                      cring_base=wide("CRING_BASE"), cring_log2=values[P["REG_CRING_SIZE"]],
+                      kpool_base=wide("KPOOL_BASE"), vpool_base=wide("VPOOL_BASE"),
+                      pool_pages=values[P["REG_POOL_PAGES"]],
+                      page_stride=values[P["REG_PAGE_STRIDE"]],
+                      kscale_base=wide("KSCALE_BASE"), vscale_base=wide("VSCALE_BASE"),
+                      scale_stride=values[P["REG_SCALE_STRIDE"]])
+
+
+@pytest.mark.parametrize("name", ["partition", "nonfinite", "read_errors"])
+def test_case_files_reproduce_expected(tmp_path, name):
+    case = gen_case.build(name)
+    case.write(tmp_path)
+    script = (tmp_path / "case.txt").read_text().splitlines()
+    regs = regs_from_script(script)
+    count = int(next(line for line in script if line.startswith("submit")).split()[1])
+    faults = []
+    for line in script:
+        fields = line.split()
+        if fields and fields[0] == "err":
+            faults.append((int(fields[1], 16), int(fields[2], 16), fields[4]))
+    memory = read_case_memory(tmp_path / "mem.hex")
+    descs = [memory.read(regs.dring_base + 64 * i, 64) for i in range(count)]
+    results = model.run_ring(descs, regs, memory, 0, faults)
+    entries = (tmp_path / "expect_cmpl.hex").read_text().split("\n")
+    for result, line in zip(results, entries):
+        entry, mask = result.completion()
+        data, mask_text = line.split()
+        assert data == bytes(entry[::-1]).hex().upper() and int(mask_text, 16) == mask
+    for line in (tmp_path / "expect_mem.hex").read_text().splitlines():
+        addr, data, mask = line.split()
+        beat = bytes.fromhex(data)[::-1]
+        actual = memory.read(int(addr, 16), 32)
+        for i in range(32):
+            if int(mask, 16) >> i & 1:
+                assert actual[i] == beat[i], (name, addr, i)
+
+
+def test_committed_tables_match_the_fit():
+    assert np.array_equal(np.array(gen_pwl_tables.sigmoid_table(), np.int64), arith.SIG_TABLE)
+    assert np.array_equal(np.array(gen_pwl_tables.exp2_table(), np.int64), arith.EXP2_TABLE)
+
+
+def test_reset_script():
+    case = gen_case.build("reset_decode")
+    lines = case.script(1000)
+    reset = lines.index("reset")
+    assert lines[reset - 2:reset] == ["submit 3", "wait 5500"]
+    assert lines[reset + 1] == "expect_reg 000 48484154 FFFFFFFF"
+    assert lines[reset + 2] == "expect_reg 00C 5 70F"
+    setup = [line for line in lines[:reset] if line.startswith("reg ")]
+    assert lines[reset + 3:reset + 3 + len(setup)] == setup
+    assert lines[-7:-5] == ["submit 3", "wait_cmpl 3"]
+
+
+def test_partition_merge_against_scalar():
+    rng = np.random.default_rng(12)
+    rows, lanes = 8, 6
+
+    def random_state():
+        s = (rng.standard_normal(rows) * rng.choice([1.0, 30.0, 1e4], rows)).astype(np.float32)
+        lnw = rng.integers(-30 << 24, 1, rows).astype(np.int64)
+        lnw[:2] = [-(1 << 31), (1 << 31) - 1]
+        o = random_f32(rng, rows * lanes, -10, 10).reshape(rows, lanes)
+        empty = rng.random(rows) < 0.2
+        return arith.RowState(s, lnw, o, empty, np.zeros(rows, bool))
+
+    for _ in range(20):
+        a, b = random_state(), random_state()
+        got = arith.merge_states(a, b)
+        for r in range(rows):
+            expected = scalar_merge(
+                dict(s=float(a.s[r]), l=int(a.lnw[r]), empty=bool(a.empty[r]),
+                     o=[float(v) for v in a.o[r]]),
+                dict(s=float(b.s[r]), l=int(b.lnw[r]), empty=bool(b.empty[r]),
+                     o=[float(v) for v in b.o[r]]))
+            assert bool(got.empty[r]) == expected["empty"]
+            if expected["empty"]:
+                continue
+            assert float(got.s[r]) == expected["s"] and int(got.lnw[r]) == expected["l"]
+            assert [float(v) for v in got.o[r]] == expected["o"]
+
+
+@pytest.mark.parametrize("seed", [38, 39, 40])
+def test_random_faults_hit_one_job_each(seed):
+    case = gen_case.build("random_faults", seed)
+    codes = [result.code for result in case.results]
+    assert sum(code not in (0, P["ERR_BT_OUT_OF_POOL"]) for code in codes) == len(case.faults)
+    for result in case.results:
+        if result.code == 0:
+            check_against_f64(case, result)
+
+
+@pytest.mark.parametrize("seed", [41, 42, 43])
+def test_random_nonfinite_poisons_exactly_the_attending_rows(seed):
+    case = gen_case.build("random_nonfinite", seed)
+    poisoned_rows = 0
+    for result in case.results:
+        assert result.code == 0
+        if result.desc.opcode == P["JOB_MERGE"]:
+            continue
+        for job_pass, state in result.rows:
+            if job_pass.empty:
+                continue
+            rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
+            with np.errstate(invalid="ignore"):
+                key_bad = ~np.isfinite(k).all(axis=1) | ~np.isfinite(v).all(axis=1)
+                row_bad = ~np.isfinite(q).all(axis=1) | (not np.isfinite(scale))
+            expected = (attend & key_bad[None, :]).any(axis=1) | (row_bad & attend.any(axis=1))
+            assert np.array_equal(state.poison[rows], expected)
+            poisoned_rows += int(expected.sum())
+            clean = ~expected & attend.any(axis=1)
+            if clean.any():
+                k_clean = np.where(np.isfinite(k), k, 0.0)
+                v_clean = np.where(np.isfinite(v), v, 0.0)
+                reference = accuracy.attention_f64(q[clean], k_clean, v_clean, scale,
+                                                   attend[clean])
+                error = np.abs(state.o[rows][clean] - reference) / np.abs(v_clean).max()
+                assert error.max() <= accuracy.TARGET_MAX
+    assert poisoned_rows > 0
