@@ -1,0 +1,427 @@
+Arithmetic
+==========
+
+Every row keeps the FLASH-D state of the FLASH-D overview (section 1): the
+last score s, the log-weight ln w and the output o, updated for key i by
+
+- w_i = σ(s_i − s_{i−1} + ln w_{i−1}),
+- o_i = o_{i−1} (1 − w_i) + v_i w_i.
+
+λ = s − ln w is the log of the partial sum of exp(s) over the keys seen, so
+the same sigmoid merges two states. We keep four such states per row
+(substreams), merge them at the end of a pass, and merge the passes of a split
+context in a merge job. This note defines every computed value bit-exactly,
+so that the RTL and a model written from it agree to the bit. Every value that
+verification compares is given here once.
+
+Conventions
+-----------
+
+FP32 rounding
+  Every FP32 result is formed from the exact value of its operation and
+  rounded once, by the rule R32:
+
+  - round to 24 significant bits, to nearest, ties to even, with an
+    unbounded exponent
+  - a result whose magnitude is then above FP32_MAX (0x7F7FFFFF) becomes
+    ±FP32_MAX
+  - a result whose magnitude is then below 2^−126 becomes +0
+  - an exact zero result is +0
+
+  Note that no operation on finite operands produces an infinity or a NaN.
+  A model can take the IEEE binary32 result r of the exact value and
+  correct it: an infinite r becomes ±FP32_MAX, and an r with abs(r) ≤ 2^−126
+  (subnormal, zero or ±2^−126) becomes ±2^−126 when the exact magnitude is at
+  least 2^−126 (1 − 2^−25), and +0 otherwise. The bound includes 2^−126
+  itself because IEEE rounds an exact (2^24 − 1) · 2^−150 up to 2^−126 on its
+  subnormal grid, while R32 keeps it at 24 bits and flushes it (FP8 0x0F
+  times the scale 0x03088888 gives exactly that product).
+
+FP32 operands
+  A subnormal FP32 operand is read as zero. An operand that is infinite or
+  NaN makes the result 0x7FC00000. Such operands only occur on keys or rows
+  that are flagged non-finite, whose results never reach an output (see
+  "Non-finite values").
+
+Fixed point
+  The weight units work in two's-complement fixed point with 24 fraction
+  bits:
+
+  ====== ============ ===================== ====================================
+  name   width        range                 use
+  ====== ============ ===================== ====================================
+  X      34 bits      [−512, 512)           score difference D and argument x
+  L      32 bits      [−128, 128)           ln w (state, partial-state header)
+  W      24 bits,     [0, 1)                w from the sigmoid unit
+         unsigned
+  ====== ============ ===================== ====================================
+
+  A value v is held as the integer v · 2^24. Conversions and shifts below are
+  written on those integers. ``>>`` is an arithmetic shift (floor), and
+  RNE(a / 2^k) rounds to nearest with ties to even.
+
+Thresholds
+  ====================== ========= ==============================================
+  threshold              value     meaning
+  ====================== ========= ==============================================
+  TAKE_X                 11        x > 11: the key takes over
+  TAIL_X                 −6        −20 ≤ x < −6: exponential tail
+  DROP_X                 −20       x < −20: the key is dropped
+  ====================== ========= ==============================================
+
+Scores
+------
+
+Element decode
+  Queries are BF16. Cache elements are decoded exactly, as in ``hh_arith.vh``,
+  to a sign, an integer magnitude and an exponent, value = (−1)^sign · mag ·
+  2^exp:
+
+  ========== ===================================== ===========================
+  format     mag                                   exp
+  ========== ===================================== ===========================
+  FP8 E4M3   {e ≠ 0, m[2:0]} (4 bits)              max(e, 1) − 10
+  INT8       abs(x) (8 bits, 128 for −128)         0
+  BF16       {e ≠ 0, m[6:0]} (8 bits)              max(e, 1) − 134
+  ========== ===================================== ===========================
+
+  A query element decodes as BF16. Subnormal BF16 and FP8 values keep their
+  exact value. A non-finite code (BF16 exponent 255, FP8 S.1111.111) decodes
+  by the same formula, and the element is flagged (see "Non-finite values").
+
+Products
+  The product of query element q_j and key element k_j has sign
+  sq_j XOR sk_j, magnitude pm_j = mag(q_j) · mag(k_j) (below 2^16) and
+  exponent pe_j = exp(q_j) + exp(k_j). It is exact.
+
+Chunk sum
+  A chunk is the first min(d, 128) elements of a key (d = 64 or 128), or
+  elements 0 to 127 and 128 to 255 of a key at d = 256. Only products with
+  pm_j ≠ 0 take part. With E = max pe_j over those products, each product is
+  aligned into a 32-bit window and truncated toward zero:
+
+  - A_j = floor(pm_j · 2^16 / 2^(E − pe_j)), which is 0 for E − pe_j ≥ 32
+  - S = Σ (−1)^(sq_j XOR sk_j) · A_j, an exact integer with abs(S) < 2^39
+  - chunk value c = R32(S · 2^(E − 16))
+
+  A chunk with no nonzero product, or with S = 0, has c = +0.
+
+Dot product
+  dot = c_0 for d ≤ 128 and dot = R32(c_0 + c_1) for d = 256.
+
+Score scale
+  The combined scale of a key is sc = R32(SM_SCALE · k_scale), where k_scale
+  is the K scale of the key's KV head (scale mode 1) or of its token (mode 2),
+  and 1.0 for a BF16 cache (mode 0). The score is s = R32(dot · sc). Scores of
+  finite inputs therefore saturate at ±FP32_MAX and are never infinite. A row
+  whose key is masked still gets a score, and the weight unit ignores it.
+
+Weights
+-------
+
+Each row of a pass has, per substream j (0 to 3), a state s_j (FP32), L_j
+(format L, the value ln w) and an empty flag, and one poison flag for the row.
+START clears every state to s = 0, L = 0, empty, and clears the poison flag.
+Key i of the pass (counted from START, over every key item) belongs to
+substream i mod S, where S = 4 for d ≤ 128 and S = 2 for d = 256.
+
+Argument
+  For a key with score s_i on a non-empty substream with state (s_j, L_j):
+
+  - D = R32(s_i − s_j)
+  - X(D) = RNE(D · 2^24), limited to [−128 · 2^24, 128 · 2^24]
+  - x = X(D) + L_j, exact in format X
+
+  Because L_j of a key's substream lies in [−21, 0], a limited X(D) always
+  gives x > 11 or x < −20, so a clipped difference only ever selects a take or
+  a drop. The band from −20 to 11 is held without clipping.
+
+Sigmoid and log-sigmoid
+  For −6 ≤ x ≤ 11 both values come from one segment table of 273 entries,
+  segment width 1/16, evaluated from x by two units in parallel. Note that ln w
+  is read straight from x, never as the log of w. With x the X integer:
+
+  - seg = (x >> 20) + 96 (0 to 272, entry 272 serves x = 11 alone)
+  - dx = (x >> 4) mod 2^16
+  - W = sig_base[seg] + ((sig_slope[seg] · dx + 2^13) >> 14), format W
+  - Y = lns_base[seg] + ((lns_slope[seg] · dx + 2^11) >> 12), format L
+
+  The tables are written by ``scripts/gen_pwl_tables.py`` into
+  ``hh_sig_rom`` and ``hh_exp2_rom``, and the model reads those committed
+  tables back through the same script (``committed_tables``). The slope of
+  each segment is a least-squares fit and its base is set so that the mean
+  error over the segment is zero, because a systematic error of ln σ adds up
+  over the keys of a substream. The generator checks that
+  41,470 ≤ W ≤ 2^24 − 1 and Y < 0 for every x.
+
+Exponential tail
+  For −20 ≤ x < −6 the sigmoid is not evaluated. The key keeps its mass with
+  w = e^x, computed as 2 to the power x · log2 e:
+
+  - t = ((x >> 8) · 1512775) >> 20, where 1512775 is log2 e · 2^20 rounded
+  - n = t >> 16 (−29 to −9) and f = t mod 2^16
+  - m = exp2_base[f >> 10] + ((exp2_slope[f >> 10] · (f mod 2^10) + 2^7) >> 8),
+    with 2^23 ≤ m < 2^24 (64 segments, from the same generator)
+  - w is the FP32 value with sign 0, biased exponent n + 127 and fraction
+    m − 2^23, that is m · 2^(n − 23), exact
+  - R = RNE(m · 2^(n + 1)), w in format W (below 2^15.4)
+  - ln w = x − R
+
+  The table is centred on the mean truncation of t, so the error of w has no
+  bias.
+
+Key update
+  Each row of a key item takes the first case that applies:
+
+  == ====================================== ========= =========================
+  #  case                                   op        new state of substream
+  == ====================================== ========= =========================
+  1  row poisoned, or poisoned by this key  HOLD      none
+  2  attend bit clear                       HOLD      none
+  3  substream empty                        TAKE      s_i, L = 0, not empty
+  4  x > 11                                 TAKE      s_i, L = 0
+  5  −6 ≤ x ≤ 11                            UPDATE    s_i, L = Y
+  6  −20 ≤ x < −6                           UPDATE    s_i, L = x − R
+  7  x < −20                                HOLD      none (dropped)
+  == ====================================== ========= =========================
+
+  A dropped key leaves s, ln w and o exactly as they were, like a masked key.
+  Storing a clipped x as ln w would move λ and wipe out the keys before it.
+
+Weight item
+  For a key the item carries, per row, the op of the table above, the row's
+  attend bit as received, and w and 1 − w as FP32 words:
+
+  ======================== ====================== ==========================
+  row                      w                      1 − w
+  ======================== ====================== ==========================
+  HOLD                     +0                     1.0
+  TAKE                     1.0                    +0
+  UPDATE, sigmoid          W · 2^−24 (exact)      (2^24 − W) · 2^−24 (exact)
+  UPDATE, tail             m · 2^(n − 23)         (2^24 − R) · 2^−24 (exact)
+  ======================== ====================== ==========================
+
+  ``wgt_sub`` is i mod S and ``wgt_sub_b`` is 0. START and JOB_END items carry
+  zero in every field but kind and tag.
+
+Output update
+-------------
+
+The state o of a row and substream is d FP32 words. V elements are decoded
+exactly (v, as for K), and v_scale is the V scale of the key (per head or per
+token) or 1.0 for a BF16 cache. For every row, ``hh_out`` forms the FP32
+product c = R32(w · v_scale) once per key. Every word of the row's substream
+then changes as follows, each with one rounding:
+
+=========== ==================================================================
+op          result
+=========== ==================================================================
+HOLD        unchanged, and V is not read into any arithmetic
+UPDATE      o[sub] = R32(o[sub] · (1 − w) + v · c)
+TAKE        o[sub] = R32(v · v_scale)
+SCALE       o[sub_b] = R32(o[sub_b] · w)
+MERGE       o[sub] = R32(o[sub] · (1 − w) + o[sub_b])
+COPY        o[sub] = o[sub_b]
+=========== ==================================================================
+
+The products inside UPDATE and MERGE are exact and only the sum is rounded.
+
+Merging two states
+------------------
+
+Two states a and b (s, L, empty, o) merge into one. a is the destination: the
+lower substream, or the partitions merged so far. With the merge weight in
+hand, the output result is o = R32(o_a · (1 − w) + R32(o_b · w)), the SCALE
+and MERGE pair above. The first case that applies decides:
+
+== ====================================== ====================================
+#  case                                   result
+== ====================================== ====================================
+1  b empty                                a
+2  a empty                                b
+3  x > 11                                 b
+4  −6 ≤ x ≤ 11                            s = s_b, L = sat(L_b + Y), o merged
+                                          with w = W · 2^−24
+5  −20 ≤ x < −6                           s = s_b, L = sat(L_b + x − R),
+                                          o merged with the tail w
+6  x < −20                                a
+== ====================================== ====================================
+
+Here x = X(R32(s_b − s_a)) + L_a − L_b, exact in format X, and sat() limits
+to format L. x is λ_b − λ_a, and the result keeps s = s_b with
+ln w = ln w_b + ln σ(x), so λ of the result is λ_b − ln σ(x) without an FP32
+rounding of λ. ln w of a pass result lies in [−61, 0], and of a merge of
+partitions in [−82, 0], so sat() only acts on partial states read from memory
+that the engine did not write.
+
+Substream merge
+  At the END of a pass ``hh_wgt`` merges substreams 1 into 0 and 3 into 2,
+  then 2 into 0. It sends exactly seven items, in this order:
+
+  ====== ========== ======== ========== ==================================
+  item   wgt_sub    sub_b    row op     w and 1 − w
+  ====== ========== ======== ========== ==================================
+  1      0          1        SCALE      of merge (0, 1)
+  2      2          3        SCALE      of merge (2, 3)
+  3      0          1        MERGE      of merge (0, 1)
+  4      2          3        MERGE      of merge (2, 3)
+  5      0          2        SCALE      of merge (0, 2)
+  6      0          2        MERGE      of merge (0, 2)
+  7      END
+  ====== ========== ======== ========== ==================================
+
+  A row takes SCALE and MERGE in cases 4 and 5, HOLD then COPY in cases 2 and
+  3, and HOLD in both items in cases 1 and 6. A poisoned row takes HOLD. Rows
+  whose op is HOLD carry w = +0 and 1 − w = 1.0, COPY carries w = 1.0 and
+  1 − w = +0. The attend bits of merge items are clear. At d = 256 substreams
+  2 and 3 are empty, so the same items apply.
+
+END item
+  Per row, ``wgt_w`` carries the final s, ``wgt_omw`` the final L (the state of
+  substream 0), and ``wgt_op`` the flags FIN_EMPTY_BIT (every substream empty)
+  and FIN_POISON_BIT. A poisoned row carries s = 0, L = 0 and empty clear. An
+  empty row carries s = 0 and L = 0.
+
+Partition merge
+  A merge job starts each row from partition PART_FIRST, taken as it is, and
+  merges every later partition into it, in partition order, with the rules
+  above. A record is poisoned when its poison flag is set, or when its s or any
+  output word is infinite or NaN. A poisoned record poisons the row.
+
+Results
+-------
+
+Output
+  The FP32 result of a row is word o of substream 0 after the substream merge
+  (decode and prefill) or after the partition merge (merge job). It is written
+  as BF16, rounded to nearest even from the FP32 bits, and a result that
+  rounds past the largest finite BF16 value becomes 0x7F7F (0xFF7F when
+  negative). An empty row writes 0x0000 in every element. A poisoned row
+  writes 0x7FC0 in every element.
+
+Partial state
+  A partition job writes, per row, the header and the d FP32 words of
+  substream 0:
+
+  ========== ======================================================
+  bits       value
+  ========== ======================================================
+  31:0       s, FP32
+  63:32      ln w, format L (Q8.24, two's complement)
+  64         empty
+  65         poison
+  255:66     zero
+  ========== ======================================================
+
+  An empty record has s = 0, ln w = 0 and every word +0. A poisoned record has
+  s = 0, ln w = 0, the empty bit clear and every word 0x7FC00000.
+
+Non-finite values
+-----------------
+
+``hh_deq`` flags a key when one of its K elements, its per-token K scale or its
+KV head's K scale is non-finite, and flags a row when one of its query elements
+or SM_SCALE is non-finite. A row is poisoned when its attend bit is set on a
+key that is flagged, or on any key while the row itself is flagged. The V side
+is checked by ``hh_out``: a row whose attend bit is set on a key whose V
+element or V scale is non-finite is poisoned too. A masked key never poisons a
+row, and HOLD keeps a non-finite V of a masked key away from the row. Once a
+row is poisoned, its values are no longer defined beyond the poison flag, and
+its output is the canonical NaN row.
+
+Accuracy
+--------
+
+The target is an error of at most 2^−9 of the head's largest abs(V) on 99.9 %
+of elements and never above 2^−7, for contexts up to 16K and score spreads up
+to 40, applied to the FP32 result. We budget it as follows. The figures of
+the tables are those that ``scripts/gen_pwl_tables.py`` prints.
+
+- Dot product. Each truncated product loses less than 2^(E − 16), so a chunk
+  loses less than 2^(E − 9), which is at most 2^−16 of its largest product
+  when the query is normal. R32 adds 2^−24 relative.
+- Score difference. R32 of D and X(D) add at most 2^−18 to x while
+  abs(D) < 128. Sterbenz's lemma makes D exact for nearby scores, which is the
+  common case in a long flat context.
+- σ. The largest error of W is 3.1e−5 (2^−15.0), or 2^−11.5 relative at
+  x = −6. It moves one key's weight once and does not accumulate.
+- ln σ. The largest error of Y is 8.2e−5 (2^−13.6). An error of ln w stays in
+  λ of its substream for every later key, so it is the figure that adds up,
+  and it sets the segment count. The error of a linear segment grows with the
+  square of its width. At width 1/16 the segment errors have zero mean and sum
+  to 1.0e−4 over the x = −ln i of a flat 4,096-key substream. Width 1/8 would
+  give four times both figures, and width 1/32 would double the table for a
+  gain that the rest of the budget cannot use.
+- Tail. w has a relative error below 2.3e−5 (2^−15.4) against e^x, with no
+  bias. Against the σ(x) that the recurrence needs, e^x is too large by the
+  factor 1 + e^x, up to 0.25 % at x = −6 and always in the same direction,
+  and ln w = x − w differs from ln σ(x) by about w^2 / 2. Both shift the
+  weight of the keys before the tail against those in it. With equal scores
+  and V stepping from −1 to +1 just after a substream's keys enter the tail
+  (2,800 keys), a float64 model of the tail rule alone gives 2^−9.9 of the
+  largest abs(V), most of it from the weight bias (2^−12.7 with the bias
+  removed). The tail therefore takes about half of the 2^−9 bound in that
+  case, and far less for random V. A corrected tail weight w = e^x (1 − e^x)
+  would remove the bias at the cost of a product in the weight path, and we
+  do not take it now.
+- Take. A key with x > 11 drops the earlier mass of its substream, at most
+  e^−11 (2^−15.9) of it.
+- Drop. A dropped key holds at most σ(−20) = 2.1e−9 of its substream's sum,
+  so 16K dropped keys lose at most 3.4e−5 (2^−14.8) of the total, inside the
+  2^−12 we allow for it.
+- Output update. One rounding per key, 2^−24 relative, adds at most
+  4,096 · 2^−24 = 2^−12 of the largest abs(V) over a substream, and about
+  2^−18 as a random walk. This assumes that c = R32(w · v_scale) never
+  flushes. The smallest w is e^−20 (about 2^−28.9), so V scales must be at
+  least 2^−97. With a smaller V scale, late keys of a long context get c = +0
+  while (1 − w) still scales o, and the result loses those keys.
+
+Added as worst cases, these bounds stay under 2^−9 of the largest abs(V), and
+random data lands well below 2^−12, inside the following domain:
+
+- abs(s) ≤ 2^12, so that R32 of a score loses at most 2^−12 of a score unit
+- the largest abs(q_j k_j) · sc of a chunk at most 2^4, so that the window
+  loses at most 2^−12 of a score unit
+- V scales of at least 2^−97 (see "Output update" above)
+
+The figures do not hold outside it, and the loss there is not bounded by the
+target. Two cases show it. In the first (d = 128, BF16, SM_SCALE 1.0),
+q = (1024, 1024, 1, ..., 1) and k = (1024, −1024, 255 · 2^−18, ...) cancel the
+two large products, the small ones fall out of the window, and the score is
++0 where the exact one is 0.12257. Against a zero key with V = ±1 that is an
+error of 2^−4.0. In the second, two scores near 2^17 that differ by 0.00769
+round to the same FP32 value, an error of 2^−8.0. Both are limits of the
+specification, not faults of the implementation, and the reference model
+gives the same two scores (+0, and two equal values of 131,072).
+
+The accuracy sweep of the reference model (FP8, INT8 and BF16 caches, 1,024
+and 4,096 keys, spreads 10 and 40, and FP8 and INT8 at 16,384 keys, whole and
+split) measured at most 4.7e−5 of the largest abs(V) on the FP32 result.
+
+BF16 rounding of the output alone can reach 2^−8 of abs(o), which is why the
+criteria apply to the FP32 result and the BF16 output is checked as its exact
+rounding.
+
+Worked examples
+---------------
+
+Both cases run a decode with S = 4.
+
+Dropped key between equal scores
+  Length 9, keys 0 and 8 score 0, keys 1 to 7 score −10^4. On substream 0,
+  key 0 is case 3 (TAKE, s = 0, L = 0). Key 4 gives D = −10^4, X(D) = −128,
+  x = −128, case 7, so the state stays (0, 0). Key 8 gives D = 0 − 0, x = 0,
+  case 5 with W ≈ 0.5 and Y ≈ ln 0.5, so o ≈ (v0 + v8) / 2. Substreams
+  1 to 3 hold keys scoring −10^4 and end with s = −10^4. The merge (0, 1)
+  gives x = −128 + L_0 − L_1 = −128 (both L are the same Y), case 6, and
+  substream 0 is kept. The merge (0, 2) is case 6 again. The result is
+  (v0 + v8) / 2, where storing x as ln w would have given v8.
+
+Clipped merge argument
+  Length 3, scores 40, −FP32_MAX and 20 on substreams 0, 1 and 2, each a
+  TAKE with L = 0. The merge (0, 1) has D = R32(−FP32_MAX − 40) = −FP32_MAX,
+  X(D) = −128, x = −128, case 6, so substream 0 is kept. The merge (2, 3)
+  is case 1. The merge (0, 2) has D = −20 and x = −20, which is the tail
+  (case 5): t = −28.854, w = 2.06e−9, R = 0, so the result keeps s = 20 and
+  L = −20 (λ = 40), and o = R32(v0 · (1 − w) + R32(v2 · w)), which is v0 to
+  FP32 precision. Storing x as ln w would have given v2.

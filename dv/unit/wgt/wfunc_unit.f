@@ -1,0 +1,2 @@
+-f rtl/common/fp.f
+dv/unit/wgt/tb_wfunc.sv

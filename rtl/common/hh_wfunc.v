@@ -1,0 +1,98 @@
+// Sigmoid, log-sigmoid and exponential-tail values of x, two cycles after x.
+// Rounded-away low bits and bits beyond the range of x in the tail are dropped.
+/* verilator lint_off UNUSEDSIGNAL */
+module hh_wfunc (
+    input         clk,
+    input  [33:0] x,          // format X, driven from a register
+    output [23:0] sig_w,      // W
+    output [31:0] lns_y,      // Y, format L
+    output [22:0] tail_frac,  // w = {1, tail_frac} * 2^(tail_n - 23)
+    output [ 5:0] tail_n,
+    output [15:0] tail_r      // RNE(w * 2^24)
+);
+
+  localparam [13:0] SEG_OFFSET = 14'd96;
+  localparam [20:0] LOG2E = 21'd1512775;
+
+  // STAGE A: SEGMENT LOOKUP AND EXPONENT PRODUCT
+  wire [13:0] seg_full = x[33:20] + SEG_OFFSET;
+  wire [23:0] sig_base;
+  wire [15:0] sig_slope;
+  wire [31:0] lns_base;
+  wire [15:0] lns_slope;
+
+  hh_sig_rom u_sig_rom (
+      .seg      (seg_full[8:0]),
+      .sig_base (sig_base),
+      .sig_slope(sig_slope),
+      .lns_base (lns_base),
+      .lns_slope(lns_slope)
+  );
+
+  wire signed [21:0] x_scaled = x[29:8];
+  wire signed [43:0] t_prod = x_scaled * $signed({1'b0, LOG2E});
+
+  reg [23:0] sig_base_s1;
+  reg [15:0] sig_slope_s1;
+  reg [31:0] lns_base_s1;
+  reg [15:0] lns_slope_s1;
+  reg [15:0] dx_s1;
+  reg [21:0] t_s1;
+
+  always @(posedge clk) begin
+    sig_base_s1  <= sig_base;
+    sig_slope_s1 <= sig_slope;
+    lns_base_s1  <= lns_base;
+    lns_slope_s1 <= lns_slope;
+    dx_s1        <= x[19:4];
+    t_s1         <= t_prod[41:20];
+  end
+
+  // STAGE B: SLOPE PRODUCTS AND 2^f SEGMENT
+  wire [23:0] exp2_base;
+  wire [15:0] exp2_slope;
+
+  hh_exp2_rom u_exp2_rom (
+      .seg  (t_s1[15:10]),
+      .base (exp2_base),
+      .slope(exp2_slope)
+  );
+
+  reg [23:0] sig_base_s2;
+  reg [31:0] lns_base_s2;
+  reg [31:0] sig_prod_s2;
+  reg [31:0] lns_prod_s2;
+  reg [23:0] exp2_base_s2;
+  reg [25:0] exp2_prod_s2;
+  reg [ 5:0] n_s2;
+
+  always @(posedge clk) begin
+    sig_base_s2  <= sig_base_s1;
+    lns_base_s2  <= lns_base_s1;
+    sig_prod_s2  <= sig_slope_s1 * dx_s1;
+    lns_prod_s2  <= lns_slope_s1 * dx_s1;
+    exp2_base_s2 <= exp2_base;
+    exp2_prod_s2 <= exp2_slope * t_s1[9:0];
+    n_s2         <= t_s1[21:16];
+  end
+
+  // STAGE C: SUMS AND THE ROUNDED TAIL WEIGHT
+  wire [32:0] sig_step = {1'b0, sig_prod_s2} + 33'h0000_2000;
+  wire [32:0] lns_step = {1'b0, lns_prod_s2} + 33'h0000_0800;
+  wire [26:0] exp2_step = {1'b0, exp2_prod_s2} + 27'h80;
+
+  assign sig_w = sig_base_s2 + {5'd0, sig_step[32:14]};
+  assign lns_y = lns_base_s2 + {11'd0, lns_step[32:12]};
+  wire [23:0] tail_m = exp2_base_s2 + {6'd0, exp2_step[25:8]};
+
+  // The shift is -(n + 1), which is the complement of n.
+  wire [ 5:0] shift = ~n_s2;
+  wire [47:0] m_wide = {tail_m, 24'd0} >> shift;
+  wire        round_up = m_wide[23] && ((|m_wide[22:0]) || m_wide[24]);
+
+  assign tail_frac = tail_m[22:0];
+  assign tail_n = n_s2;
+  assign tail_r = m_wide[39:24] + {15'd0, round_up};
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
