@@ -38,6 +38,7 @@ localparam [11:0] REG_OUTST_M = 12'h0A8;
 localparam [11:0] REG_CWERR_INDEX = 12'h0B0;
 localparam [11:0] REG_CWERR_WORD0 = 12'h0B4;
 localparam [11:0] REG_CWERR_WORD1 = 12'h0B8;
+localparam [11:0] REG_CWERR_COUNT = 12'h0BC;
 localparam [11:0] REG_JOBS_DONE = 12'h0C0;
 localparam [11:0] REG_JOBS_FAILED = 12'h0C4;
 

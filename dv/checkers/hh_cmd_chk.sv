@@ -1,0 +1,294 @@
+// Bound checker of the hh_cmd handshakes, port modes, tag order, faults and ring bounds.
+module hh_cmd_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic axl_awvalid,
+    input logic axl_awready,
+    input logic axl_wvalid,
+    input logic axl_wready,
+    input logic axl_bvalid,
+    input logic axl_bready,
+    input logic [1:0] axl_bresp,
+    input logic axl_arvalid,
+    input logic axl_arready,
+    input logic axl_rvalid,
+    input logic axl_rready,
+    input logic [31:0] axl_rdata,
+
+    input logic [1:0] cmd_port_mode,
+    input logic cmd_m_arvalid,
+    input logic mp_cmd_arready,
+    input logic [47:0] cmd_m_araddr,
+    input logic [7:0] cmd_m_arlen,
+    input logic mp_cmd_rvalid,
+    input logic mp_cmd_rlast,
+    input logic cmd_m_awvalid,
+    input logic mp_cmd_awready,
+    input logic [47:0] cmd_m_awaddr,
+    input logic cmd_m_wvalid,
+    input logic mp_cmd_wready,
+    input logic [255:0] cmd_m_wdata,
+    input logic mp_cmd_bvalid,
+
+    input logic cmd_job_valid,
+    input logic seq_job_ready,
+    input logic [3:0] cmd_abort,
+
+    input logic bt_fault_valid,
+    input logic [1:0] bt_fault_tag,
+    input logic kvf_fault_valid,
+    input logic [1:0] kvf_fault_tag,
+    input logic deq_fault_valid,
+    input logic [1:0] deq_fault_tag,
+    input logic mrg_fault_valid,
+    input logic [1:0] mrg_fault_tag,
+    input logic mrg_done_valid,
+    input logic cmd_done_ready,
+    input logic [1:0] mrg_done_tag,
+
+    input logic [3:0] jobs_busy,
+    input logic [3:0] jobs_done,
+    input logic [1:0] jobs_oldest,
+    input logic cmpl_retire,
+    input logic [15:0] cmpl_prod,
+    input logic [15:0] regs_cring_cons,
+    input logic [3:0] regs_cring_size,
+    input logic [15:0] fetch_tail,
+    input logic [15:0] regs_dring_head,
+    input logic [3:0] regs_dring_size,
+    input logic sts_idle,
+    input logic regs_quiesce,
+    input logic irq,
+    input logic [3:0] cmpl_irq_set,
+    input logic [3:0] irq_status,
+    input logic irq_clear,
+    input logic desc_push,
+    input logic desc_room,
+    input logic [2:0] desc_count,
+    input logic [47:0] regs_dring_base,
+    input logic [47:0] regs_cring_base
+);
+
+  localparam logic [1:0] PORT_OFF = 2'd0;
+  localparam logic [1:0] PORT_QUIET = 2'd1;
+  localparam logic [1:0] PORT_LIVE = 2'd2;
+
+  // NOTHING ACCEPTED IN RESET
+  // Sampled on the clock while reset is held, so no disable here.
+  a_lite_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !axl_awready && !axl_wready && !axl_arready &&
+                   !axl_bvalid && !axl_rvalid);
+  a_mode_off_in_reset :
+  assert property (@(posedge clk) !rst_n |-> cmd_port_mode == PORT_OFF);
+  a_m_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cmd_m_arvalid && !cmd_m_awvalid && !cmd_m_wvalid &&
+                   !cmd_job_valid);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // REGISTER PORT RESPONSES HELD
+  a_b_hold :
+  assert property (axl_bvalid && !axl_bready |=> axl_bvalid && $stable(axl_bresp));
+  a_r_hold :
+  assert property (axl_rvalid && !axl_rready |=> axl_rvalid && $stable(axl_rdata));
+
+  // PORT MODES
+  a_mode_legal :
+  assert property (cmd_port_mode != 2'd3);
+  a_mode_forward :
+  assert property (cmd_port_mode == PORT_LIVE |=> cmd_port_mode == PORT_LIVE);
+  a_mode_quiet_first :
+  assert property ($rose(rst_n) |-> cmd_port_mode == PORT_QUIET);
+  a_mode_on_out_of_reset :
+  assert property (rst_n |-> cmd_port_mode != PORT_OFF);
+  a_issue_live :
+  assert property ($rose(cmd_m_arvalid) || $rose(cmd_m_awvalid) |-> cmd_port_mode == PORT_LIVE);
+
+  // M PORT REQUESTS HELD
+  a_ar_hold :
+  assert property (cmd_m_arvalid && !mp_cmd_arready |=> cmd_m_arvalid && $stable(
+      cmd_m_araddr
+  ) && $stable(
+      cmd_m_arlen
+  ));
+  a_aw_hold :
+  assert property (cmd_m_awvalid && !mp_cmd_awready |=> cmd_m_awvalid && $stable(cmd_m_awaddr));
+  a_w_hold :
+  assert property (cmd_m_wvalid && !mp_cmd_wready |=> cmd_m_wvalid && $stable(cmd_m_wdata));
+  a_ar_aligned :
+  assert property (cmd_m_arvalid |-> cmd_m_araddr[5:0] == 6'd0 && cmd_m_arlen == 8'd1);
+  a_aw_aligned :
+  assert property (cmd_m_awvalid |-> cmd_m_awaddr[4:0] == 5'd0);
+
+  // JOB HANDSHAKE
+  a_job_hold :
+  assert property (cmd_job_valid && !seq_job_ready |=> cmd_job_valid);
+
+  // TAGS
+  a_abort_busy :
+  assert property ((cmd_abort & ~jobs_busy) == 4'd0);
+  a_done_ready :
+  assert property (cmd_done_ready);
+  a_fault_bt_busy :
+  assert property (bt_fault_valid |-> jobs_busy[bt_fault_tag]);
+  a_fault_kvf_busy :
+  assert property (kvf_fault_valid |-> jobs_busy[kvf_fault_tag]);
+  a_fault_deq_busy :
+  assert property (deq_fault_valid |-> jobs_busy[deq_fault_tag]);
+  a_fault_mrg_busy :
+  assert property (mrg_fault_valid |-> jobs_busy[mrg_fault_tag]);
+  a_retire_oldest :
+  assert property (cmpl_retire |-> jobs_busy[jobs_oldest] && jobs_done[jobs_oldest]);
+
+  // Job-done reports come in tag allocation order.
+  logic [1:0] done_expect;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_expect <= 2'd0;
+    end else if (mrg_done_valid && cmd_done_ready) begin
+      done_expect <= done_expect + 2'd1;
+    end
+  end
+
+  a_done_order :
+  assert property (mrg_done_valid |-> mrg_done_tag == done_expect);
+  a_done_tag_busy :
+  assert property (mrg_done_valid |-> jobs_busy[mrg_done_tag] && !jobs_done[mrg_done_tag]);
+
+  // RINGS
+  // A write response retires a slot that was free when its entry was issued.
+  a_cring_bound :
+  assert property (cmpl_retire |->
+                   regs_cring_size != 4'd0 &&
+                   ((cmpl_prod - regs_cring_cons) >> regs_cring_size) == 16'd0);
+  a_no_fetch_when_off :
+  assert property ($rose(cmd_m_arvalid) |-> $past(regs_dring_size != 4'd0 && !regs_quiesce));
+
+  // ONE COMPLETION PER DESCRIPTOR, IN ORDER
+  // Descriptors are read from consecutive slots, and each completion entry
+  // names the next descriptor index and goes to the next completion slot.
+  logic [15:0] desc_next;
+  logic [15:0] cmpl_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_next <= 16'd0;
+      cmpl_next <= 16'd0;
+    end else begin
+      if (cmd_m_arvalid && mp_cmd_arready) desc_next <= desc_next + 16'd1;
+      if (cmd_m_awvalid && mp_cmd_awready) cmpl_next <= cmpl_next + 16'd1;
+    end
+  end
+
+  function automatic logic [15:0] slot(input logic [15:0] index, input logic [3:0] size);
+    return index & ~(16'hFFFF << size);
+  endfunction
+
+  a_desc_slot :
+  assert property (cmd_m_arvalid |-> cmd_m_araddr == regs_dring_base + 48'(slot(
+      desc_next, regs_dring_size
+  )) * 64);
+  a_cmpl_slot :
+  assert property (cmd_m_awvalid |-> cmd_m_awaddr == regs_cring_base + 48'(slot(
+      cmpl_next, regs_cring_size
+  )) * 32);
+  a_cmpl_index :
+  assert property (cmd_m_awvalid |-> cmd_m_wdata[63:48] == cmpl_next);
+  a_cmpl_after_desc :
+  assert property (cmd_m_awvalid |-> 16'(desc_next - cmpl_next) != 16'd0);
+
+  // INTERRUPTS
+  // A cause raised in the cycle of its write-one-to-clear stays set.
+  logic [3:0] raised;
+  always_ff @(posedge clk) raised <= cmpl_irq_set;
+
+  a_irq_raise :
+  assert property ((irq_status & raised) == raised);
+  c_irq_raise_on_clear :
+  cover property (cmpl_irq_set[0] && irq_clear);
+
+  // DESCRIPTOR FIFO
+  a_desc_room :
+  assert property (desc_push |-> desc_room);
+  a_desc_depth :
+  assert property (desc_count <= 3'd4);
+
+  // IDLE
+  // Every descriptor taken yields one completion, so idle means the two indices meet.
+  a_idle_drained :
+  assert property (sts_idle |-> fetch_tail == cmpl_prod);
+
+  // QUIESCE
+  a_quiesce_no_fetch :
+  assert property (regs_quiesce && !cmd_m_arvalid |=> !cmd_m_arvalid);
+
+endmodule
+
+bind hh_cmd hh_cmd_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .axl_awvalid    (axl_awvalid),
+    .axl_awready    (axl_awready),
+    .axl_wvalid     (axl_wvalid),
+    .axl_wready     (axl_wready),
+    .axl_bvalid     (axl_bvalid),
+    .axl_bready     (axl_bready),
+    .axl_bresp      (axl_bresp),
+    .axl_arvalid    (axl_arvalid),
+    .axl_arready    (axl_arready),
+    .axl_rvalid     (axl_rvalid),
+    .axl_rready     (axl_rready),
+    .axl_rdata      (axl_rdata),
+    .cmd_port_mode  (cmd_port_mode),
+    .cmd_m_arvalid  (cmd_m_arvalid),
+    .mp_cmd_arready (mp_cmd_arready),
+    .cmd_m_araddr   (cmd_m_araddr),
+    .cmd_m_arlen    (cmd_m_arlen),
+    .mp_cmd_rvalid  (mp_cmd_rvalid),
+    .mp_cmd_rlast   (mp_cmd_rlast),
+    .cmd_m_awvalid  (cmd_m_awvalid),
+    .mp_cmd_awready (mp_cmd_awready),
+    .cmd_m_awaddr   (cmd_m_awaddr),
+    .cmd_m_wvalid   (cmd_m_wvalid),
+    .mp_cmd_wready  (mp_cmd_wready),
+    .cmd_m_wdata    (cmd_m_wdata),
+    .mp_cmd_bvalid  (mp_cmd_bvalid),
+    .cmd_job_valid  (cmd_job_valid),
+    .seq_job_ready  (seq_job_ready),
+    .cmd_abort      (cmd_abort),
+    .bt_fault_valid (bt_fault_valid),
+    .bt_fault_tag   (bt_fault_tag),
+    .kvf_fault_valid(kvf_fault_valid),
+    .kvf_fault_tag  (kvf_fault_tag),
+    .deq_fault_valid(deq_fault_valid),
+    .deq_fault_tag  (deq_fault_tag),
+    .mrg_fault_valid(mrg_fault_valid),
+    .mrg_fault_tag  (mrg_fault_tag),
+    .mrg_done_valid (mrg_done_valid),
+    .cmd_done_ready (cmd_done_ready),
+    .mrg_done_tag   (mrg_done_tag),
+    .jobs_busy      (jobs_busy),
+    .jobs_done      (jobs_done),
+    .jobs_oldest    (jobs_oldest),
+    .cmpl_retire    (cmpl_retire),
+    .cmpl_prod      (cmpl_prod),
+    .regs_cring_cons(regs_cring_cons),
+    .regs_cring_size(regs_cring_size),
+    .fetch_tail     (fetch_tail),
+    .regs_dring_head(regs_dring_head),
+    .regs_dring_size(regs_dring_size),
+    .sts_idle       (sts_idle),
+    .regs_quiesce   (regs_quiesce),
+    .irq            (irq),
+    .cmpl_irq_set   (cmpl_irq_set),
+    .irq_status     (u_regs.irq_status_q),
+    .irq_clear      (u_regs.irq_clear),
+    .desc_push      (u_fetch.r_done),
+    .desc_room      (u_fetch.fifo_in_ready),
+    .desc_count     (u_fetch.fifo_count),
+    .regs_dring_base(regs_dring_base),
+    .regs_cring_base(regs_cring_base)
+);

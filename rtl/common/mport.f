@@ -1,0 +1,1 @@
+rtl/common/hh_mport.v
