@@ -107,7 +107,8 @@ Entry gate
 The datapath from the entry gate in ``hh_kvf`` to ``hh_out`` has no
 backpressure. The gate lets a pass in when three conditions hold:
 
-- Every K and V beat of the next key is resident in the reorder buffers.
+- Every K and V beat of the next key is resident in the reorder buffers, and
+  with per-token scales its K and V scales are too.
 - The pass's queries are loaded. ``hh_deq`` pulses ``deq_q_loaded`` once for
   every pass record it has handled, in pass order, and the gate takes one
   such credit at each START it emits.
@@ -149,7 +150,8 @@ row per write, with a non-finite flag for the beat) and pulses
 ``score_bank_free`` when it passes the END of a pass, and ``hh_deq`` may then
 reload that bank. Both banks are free after reset. A pass that has no key,
 that is a merge pass, or whose job is aborted loads nothing and still earns
-its credit.
+its credit. It still holds its bank until its own END passes ``hh_score``, so
+pass n is loaded only after the END of pass n - 2 has freed the bank.
 
 Weights and substream merge
 ---------------------------
@@ -158,6 +160,13 @@ For every key ``hh_wgt`` sends one weight item: per row an operation
 (``OP_*`` in ``hh_stream.vh``), w and 1 - w in FP32, and an attend bit that
 is set when the row is active and the key lies inside the row's bounds.
 ``hh_out`` applies the operation to word ``wgt_sub`` of every lane of the row.
+
+At d = 256 a lane holds two words per substream, one per chunk: word
+``2 sub + chunk``. Every key item and every merge item then acts on both words
+of its substreams, chunk 0 in the item's cycle and chunk 1 one cycle later, so
+``hh_wgt`` spaces its items at least two cycles apart. The read-out at END
+sends chunk 0 of substream 0 (elements 0 to 127) and then chunk 1 (elements 128
+to 255).
 
 At the END of a pass ``hh_wgt`` merges the substreams in place. It sends merge
 items (``OP_SCALE``, ``OP_MERGE`` and ``OP_COPY``, with ``wgt_sub`` the
@@ -172,6 +181,13 @@ every row through ``out_rd_*``, 32 lanes per beat, rows in order, and pulses
 
 ``hh_out`` also poisons a row on its own when the V of a key that the row
 attends is non-finite, and ORs that into ``out_rd_poison``.
+
+The read-out carries the markers too. START and JOB_END are single beats with
+``out_rd_last`` set. An END is followed by rows 0 to 7, each in d / 32 beats,
+beat s of a row holding elements 32 s to 32 s + 31, and ``out_rd_last`` marks
+the last beat of the pass. ``hh_mrg`` keeps a buffer slot per row, so a row is
+written as soon as its beats are in, and ``hh_out`` is released after 8 d / 32
+beats.
 
 M port
 ------

@@ -127,21 +127,22 @@ offset name               access reset        description
 0x0A4  OUTST_V            RO     0            V bursts outstanding
 0x0A8  OUTST_M            RO     0            M reads [15:0] and writes [31:16]
                                               outstanding
-0x0B0  CWERR_INDEX        RO     0            ring index of the last completion
+0x0B0  CWERR_INDEX        RO     0            ring index of the first completion
                                               write answered with an error
 0x0B4  CWERR_WORD0        RO     0            word 0 of that entry
 0x0B8  CWERR_WORD1        RO     0            word 1 of that entry
+0x0BC  CWERR_COUNT        RO     0            completion writes answered with an
+                                              error, wraps
 0x0C0  JOBS_DONE          RO     0            completion entries written, wraps
 0x0C4  JOBS_FAILED        RO     0            entries written with the error bit
 ====== ================== ====== ============ ====================================
 
 The upper bits of a HI register above bit 15 are zero and ignore writes. So do
-bits of DRING_HEAD and CRING_CONS above bit 15. The base registers must be
+bits of DRING_HEAD and CRING_CONS above bit 15, and the low bits of a base or
+stride register below its alignment. The base registers must be
 aligned (descriptor ring 64 bytes, completion ring 32 bytes, pools and scale
-arrays 4 KB) and PAGE_STRIDE must be a multiple of 4 KB. SCALE_STRIDE must be a
-multiple of 32. Software that breaks these rules gets unspecified addresses,
-never a read outside the pool, because every read address is formed from
-these registers and the checks below.
+arrays 4 KB), PAGE_STRIDE is a multiple of 4 KB and SCALE_STRIDE a multiple of
+256. The engine holds these rules itself by reading the low bits as zero.
 
 STATUS:
 
@@ -149,7 +150,8 @@ STATUS:
 bit   name       meaning
 ===== ========== ============================================================
 0     IDLE       no job in flight and nothing outstanding on any port (reset 1)
-1     DRAINING   an aborted job waits for its outstanding responses
+1     DRAINING   an aborted or rejected job is in flight and waits for its
+                 outstanding responses
 2     QUIET      post-reset quiet interval (set on leaving reset)
 3     QUIESCED   CTRL.QUIESCE is set and IDLE has been reached
 10:8  JOBS       jobs in flight, 0 to 4
@@ -285,7 +287,8 @@ sub  name                the descriptor is rejected when
 12   ALIGN               BT_ADDR or AUX_ADDR is not a multiple of 32, Q_ADDR or
                          OUT_ADDR is not a multiple of 512 (a partition job's
                          OUT_ADDR: 32)
-13   ADDR_RANGE          a used address has a bit above 47 set
+13   ADDR_RANGE          a used address has a bit above 47 set, or a region
+                         the job uses ends at or above 2^48 (see below)
 14   SLICE_STRIDE        (KV_FIRST + KV_HEADS) x page size x d x element bytes
                          is above PAGE_STRIDE
 15   SCALE_STRIDE        per-token scales: (KV_FIRST + KV_HEADS) x page size x 4
@@ -295,6 +298,21 @@ sub  name                the descriptor is rejected when
 
 Element bytes are 2 for BF16 and 1 for FP8 and INT8. Checks 14 and 15 do not
 apply to merge jobs. A check on an ignored field is skipped.
+
+Check 13 takes these regions, each from its base address, with R = KV_HEADS x
+T x G rows and P = (PART_FIRST + PART_COUNT) x KV_HEADS x 8 partial-state
+records:
+
+============ ================================== ==============================
+address      used by                            bytes
+============ ================================== ==============================
+BT_ADDR      decode, prefill, partition         4 x ceil(LENGTH / page size)
+Q_ADDR       decode, prefill, partition         R x 2 d
+OUT_ADDR     decode, prefill, merge             R x 2 d
+OUT_ADDR     partition                          P x (32 + 4 d)
+AUX_ADDR     merge                              P x (32 + 4 d)
+AUX_ADDR     SCALE_MODE 1                       512
+============ ================================== ==============================
 
 Completion entry
 ----------------
@@ -356,7 +374,9 @@ Per-token scales
   FP32 V scale. The K scale of page p, KV head h, token t is at KSCALE_BASE +
   p x SCALE_STRIDE + (h x PS + t) x 4, and the V scale likewise from
   VSCALE_BASE. They are kept apart from the pages so that every page slice is a
-  power of two in size and is read in one burst of up to 4 KB.
+  power of two in size and aligned to it. A slice of up to 4 KB is read in one
+  burst and a larger one in 4 KB bursts. The scale run of one page and KV head
+  (PS x 4 bytes) never crosses 4 KB, because SCALE_STRIDE is a multiple of 256.
 
 Per-head scales
   With SCALE_MODE 1 the table at AUX_ADDR holds one pair per absolute KV head
@@ -454,10 +474,13 @@ completion entry, and STATUS.DRAINING is set meanwhile. Jobs behind it keep
 running. A response that never arrives leaves the engine draining, with the
 outstanding counts in OUTST_K, OUTST_V and OUTST_M. Only reset recovers.
 
-A completion write answered SLVERR or DECERR does not stop the engine. Its
-ring index and first two words are latched in CWERR_INDEX, CWERR_WORD0 and
-CWERR_WORD1, IRQ_STATUS.CWERR is set, CRING_PROD still advances, and the next
-job goes on.
+A completion write answered SLVERR or DECERR does not stop the engine.
+IRQ_STATUS.CWERR is set, CWERR_COUNT counts it, CRING_PROD still advances, and
+the next job goes on. The ring index and first two words of the first such
+entry are latched in CWERR_INDEX, CWERR_WORD0 and CWERR_WORD1 and held until
+software clears IRQ_STATUS.CWERR, so a second error before that does not hide
+the first. An error in the same cycle as the clear is latched as the first of
+the next round. IRQ_STATUS.CMPL and JOBS_DONE count such an entry as written.
 
 Watchdog
 --------
@@ -471,8 +494,10 @@ not charged.
 Jobs in flight and fences
 -------------------------
 
-Up to four jobs are in flight between descriptor fetch and completion. Their
-reads may overlap. A job with FENCE set, and every merge job, issues its first
+Up to four jobs are in flight between dispatch and completion, and up to six
+more descriptors may be read ahead of them and wait. DRING_TAIL counts every
+descriptor read, so DRING_TAIL - CRING_PROD can reach 10. The reads of jobs in
+flight may overlap. A job with FENCE set, and every merge job, issues its first
 read only after every earlier job's completion entry has been written.
 
 Where two jobs in flight write the same address, the order of those writes is

@@ -450,6 +450,18 @@ def scenario_decode_group1(seed):
     return case
 
 
+def scenario_bank_empty_pass(seed):
+    """A pass with no key between loaded passes, so that its END must free only its own bank."""
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(4096, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=8, kvheads=1))
+    seq = case.add_sequence(768, 16, FP8, 128, heads=2)
+    part = case.submit(case.job(seq, opcode=P["JOB_PARTITION"], group=4, kvheads=2, window=400,
+                                part_pages=16, part_count=3, part_first=0))
+    case.submit(case.merge_job(part))
+    return case
+
+
 def scenario_zero_length(seed):
     case = CaseBuilder(seed)
     seq = case.add_sequence(16, 16, FP8, 128, heads=1)
@@ -863,6 +875,7 @@ SCENARIOS = {
     "window": (scenario_window, 18),
     "partition": (scenario_partition, 19),
     "zero_length": (scenario_zero_length, 20),
+    "bank_empty_pass": (scenario_bank_empty_pass, 42),
     "partition_wide": (scenario_partition_wide, 36),
     "merge_group1": (scenario_merge_group1, 37),
     "decode_group1": (scenario_decode_group1, 40),

@@ -107,6 +107,18 @@ def parse_check(desc, regs):
         used += [desc.bt_addr, desc.q_addr]
     if any(addr >= ADDR_LIMIT for addr in used):
         return P["MAL_ADDR_RANGE"]
+    # Every region a job uses must also end below 2^48.
+    d = desc.head_dim
+    rows_bytes = desc.kvheads * desc.tokens * desc.group * 2 * d
+    records_bytes = (desc.part_first + desc.part_count) * desc.kvheads * 8 * (32 + 4 * d)
+    regions = [(desc.out_addr, records_bytes if op == JOB_PARTITION else rows_bytes)]
+    if aux_used:
+        regions.append((desc.aux_addr, records_bytes if merge else 512))
+    if not merge:
+        pages = -(-desc.length // desc.page_size)
+        regions += [(desc.bt_addr, 4 * pages), (desc.q_addr, rows_bytes)]
+    if any(base + size > ADDR_LIMIT for base, size in regions):
+        return P["MAL_ADDR_RANGE"]
     if not merge:
         heads = desc.kvfirst + desc.kvheads
         if heads * desc.page_size * desc.head_dim * element_bytes(desc) > regs.page_stride:
