@@ -2,8 +2,10 @@ Design review
 =============
 
 Before design work the plan was reviewed by reviewers who had no part in it
-and who had only the requirements and the plan. A second review of the plan
-added cases R2-1 and R2-2. Each row gives the failing case, its severity, the
+and who had only the requirements and the plan (DR-1 to DR-11). A second
+review of the plan added R2-1 and R2-2. Our own architecture, interface and
+arithmetic notes change the plan in places, so they were reviewed the same way
+(R3-1 to R3-10). Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. The status
 column says whether that test exists and passes in the current tree; the
 known-issues list in the README carries every row that is not yet covered.
@@ -149,4 +151,94 @@ known-issues list in the README carries every row that is not yet covered.
        registers, IRQ_STATUS.CWERR is raised, and the next job's entry is
        written.
      - ``cmpl_write_error``
+     - TBD
+   * - R3-1
+     - d = 256: the notes said a merge item and the read-out act on one word
+       of a lane, while a lane holds two words per substream. Substream 1's
+       elements 128 to 255 would never merge, and read-out beats 4 to 7 had no
+       source.
+     - high
+     - The design already acts on both chunk words. The architecture note now
+       gives the word map (``2 sub + chunk``), the two-cycle item spacing and
+       the read-out order at d = 256.
+     - ``dims`` and ``partition_wide`` (d = 256 jobs with keys on both
+       substreams, bit-exact)
+     - TBD
+   * - R3-2
+     - The accuracy budget had no bound on score or product size. A key whose
+       two large products cancel in the aligned window scores 0 against an
+       exact 0.1226 (error 2^-4), and two scores near 2^17 that differ by
+       0.0077 round equal (error 2^-8).
+     - medium
+     - The arithmetic note now states the domain in which the accuracy figures
+       hold (abs(s) up to 2^12, abs(q k) x scale up to 2^4 per chunk, V scales
+       from 2^-97). Inputs outside it are a known limitation.
+     - not written yet: the two cases as directed accuracy tests
+     - TBD
+   * - R3-3
+     - Two completion writes in a row answered SLVERR: the CWERR registers
+       held only the last, so the first job's tag and code were lost.
+     - medium
+     - The first error is latched until software clears IRQ_STATUS.CWERR, and
+       CWERR_COUNT counts every one.
+     - ``ring_errors`` (completion writes answered with errors)
+     - TBD
+   * - R3-4
+     - An 8 KB slice cannot be read in one burst, as the interface said, and
+       SCALE_STRIDE = 288 put one page's scale run across 4 KB.
+     - low
+     - The interface says that slices above 4 KB are read in 4 KB bursts.
+       SCALE_STRIDE is a multiple of 256 (its low bits read as zero), so a scale
+       run never crosses 4 KB.
+     - the AXI checkers' 4 KB rule in every test; ``dims`` (32 KB slices)
+     - TBD
+   * - R3-5
+     - The entry gate's conditions named only K and V beats, not the
+       per-token scales that travel with each key.
+     - low
+     - The design already waits for the scales. The architecture note now
+       lists them among the gate's conditions.
+     - ``kvf_scales`` (unit), ``dr6_token_scales``, ``decode_heads``
+     - TBD
+   * - R3-6
+     - With a V scale of 2^-118 the product w x v_scale of late keys flushes
+       to zero, and a flat 4,096-key row ends at a quarter of its value.
+     - low
+     - Stated as a limit of the arithmetic note (V scales from 2^-97).
+     - none; outside the stated domain
+     - TBD
+   * - R3-7
+     - The exponential tail uses w = e^x instead of sigma(x), a bias of up to
+       0.25 % per key that the budget did not count. A flat 2,800-key row with
+       V stepping from -1 to +1 errs by 2^-9.9.
+     - medium
+     - The budget now counts it. The corrected weight w = e^x (1 - e^x) is not
+       taken yet and is a known issue, because the error stays inside 2^-9.
+     - not written yet: the stepped-V case as a directed accuracy test
+     - TBD
+   * - R3-8
+     - A pass that loads no queries (empty, merge, aborted) could free a bank
+       that a later pass already holds, and a load would overwrite live
+       queries.
+     - high
+     - The design already holds the bank for every pass until its own END.
+       The architecture note now states the order: pass n loads after the END
+       of pass n - 2.
+     - ``bank_empty_pass`` (the reviewer's job sequence, bit-exact)
+     - TBD
+   * - R3-9
+     - A partition job with OUT_ADDR near 2^48 passed parse and wrote its
+       records past 2^48, wrapping to low memory.
+     - medium
+     - Check 13 now also rejects a job whose regions end at or above 2^48.
+     - ``malformed`` (a partition job whose records and a decode whose
+       queries end past 2^48)
+     - TBD
+   * - R3-10
+     - The arithmetic note's recipe for reaching R32 from an IEEE result
+       disagreed with the rule just below 2^-126.
+     - low
+     - The recipe is corrected. The model and the RTL already agreed on the
+       reviewer's case.
+     - ``fp_unit`` (the case and its neighbour as directed pairs)
      - TBD

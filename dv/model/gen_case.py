@@ -556,6 +556,17 @@ def scenario_malformed(seed):
         if model.parse_check(desc, case.regs) != P[name]:
             raise AssertionError(f"{name} descriptor does not fail its own check")
         case.submit(desc)
+    # Regions that start below 2^48 and end past it.
+    ends = (dict(opcode=P["JOB_PARTITION"], part_pages=1, part_count=1, part_first=1000,
+                 kvheads=2, out_addr=(1 << 48) - (1 << 20)),
+            dict(kvheads=2, q_addr=(1 << 48) - 512))
+    for fields in ends:
+        desc = case.job(seq, group=2)
+        for key, value in fields.items():
+            setattr(desc, key, value)
+        if model.parse_check(desc, case.regs) != P["MAL_ADDR_RANGE"]:
+            raise AssertionError("region-end descriptor does not fail check 13")
+        case.submit(desc)
     case.submit(case.job(seq, group=2))
     return case
 
