@@ -173,7 +173,8 @@ known-issues list in the README carries every row that is not yet covered.
      - The arithmetic note now states the domain in which the accuracy figures
        hold (abs(s) up to 2^12, abs(q k) x scale up to 2^4 per chunk, V scales
        from 2^-97). Inputs outside it are a known limitation.
-     - not written yet: the two cases as directed accuracy tests
+     - ``make accuracy``, directed cases (2^-4.0 and 2^-8.0, reported as
+       outside the stated domain)
      - TBD
    * - R3-3
      - Two completion writes in a row answered SLVERR: the CWERR registers
@@ -214,7 +215,8 @@ known-issues list in the README carries every row that is not yet covered.
      - medium
      - The budget now counts it. The corrected weight w = e^x (1 - e^x) is not
        taken yet and is a known issue, because the error stays inside 2^-9.
-     - not written yet: the stepped-V case as a directed accuracy test
+     - ``make accuracy``, directed case ``flat, V steps at key 1620``
+       (1.06e-3 of max abs(V), held to the target)
      - TBD
    * - R3-8
      - A pass that loads no queries (empty, merge, aborted) could free a bank

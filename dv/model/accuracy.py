@@ -214,6 +214,71 @@ def run_sweep(lengths, spreads, dtypes, seed, ordered=False, d=128):
     return failures
 
 
+# DIRECTED CASES
+# Rows of the design review: cancellation in the aligned window and scores near
+# 2^17 lie outside the arithmetic note's stated domain; a flat context whose V
+# steps from -1 to +1 shows the bias of the exponential tail inside it.
+
+
+def directed_case(keys, values, query, seed=1):
+    """A one-row BF16 decode with the given K, V [N, d] and query [d], and its FP32 twin."""
+    length, d = keys.shape
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(length, 16, BF16, d, heads=1, keys=keys[None], values=values[None])
+    decode = case.job(seq, group=1, smscale=1.0)
+    case.mem.write(decode.q_addr, fp.encode_elements(query[None], BF16))
+    partition = case.job(seq, opcode=P["JOB_PARTITION"], group=1, smscale=1.0,
+                         part_pages=-(-length // 16), part_count=1)
+    partition.q_addr = decode.q_addr
+    case.submit(decode)
+    case.submit(partition)
+    case.run()
+    return case
+
+
+def directed_error(case):
+    decode, partition = case.results
+    (job_pass, _), (_, state) = decode.rows[0], partition.rows[0]
+    rows, q, k, v, scale, attend = pass_inputs(case, decode, job_pass)
+    reference = attention_f64(q, k, v, scale, attend)
+    error = np.abs(state.o[rows].astype(np.float64) - reference) / np.abs(v).max()
+    return np.percentile(error, 99.9), error.max()
+
+
+def directed_cases():
+    d = 128
+    cancel_q = np.ones(d)
+    cancel_q[:2] = 1024.0
+    cancel_k = np.zeros((2, d))
+    cancel_k[0, :2] = (1024.0, -1024.0)
+    cancel_k[0, 2:] = 255.0 * 2.0 ** -18
+    wide_q = np.zeros(d)
+    wide_q[:2] = (256.0, 1.0)
+    wide_k = np.zeros((2, d))
+    wide_k[:, 0] = 512.0
+    wide_k[1, 1] = 0.00769
+    pair_v = np.stack([np.ones(d), -np.ones(d)])
+    step = np.where(np.arange(2800) < 1620, -1.0, 1.0)[:, None] * np.ones((1, d))
+    return [
+        ("window cancellation", False, cancel_k, pair_v, cancel_q),
+        ("scores near 2^17", False, wide_k, pair_v, wide_q),
+        ("flat, V steps at key 1620", True, np.zeros((2800, d)), step, np.zeros(d)),
+    ]
+
+
+def run_directed():
+    """Directed cases; those outside the stated domain are reported, not held to the target."""
+    failures = 0
+    print("directed cases, d = 128, BF16, one row")
+    for name, in_domain, keys, values, query in directed_cases():
+        p999, worst = directed_error(directed_case(keys, values, query))
+        ok = p999 <= TARGET_P999 and worst <= TARGET_MAX
+        failures += in_domain and not ok
+        note = "" if ok else ("  FAIL" if in_domain else "  outside the stated domain")
+        print(f"{name:>28}: p99.9 {p999:.3e} max {worst:.3e}{note}")
+    return failures
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Accuracy of the reference model.")
     parser.add_argument("--lengths", type=int, nargs="*", default=[1024, 4096])
@@ -223,10 +288,13 @@ def main(argv=None):
     parser.add_argument("--ordered", action="store_true",
                         help="V rising along the context instead of random")
     parser.add_argument("--head-dim", type=int, default=128, choices=[64, 128, 256])
+    parser.add_argument("--no-directed", action="store_true", help="leave out the directed cases")
     args = parser.parse_args(argv)
     names = {name: code for code, name in DTYPE_NAMES.items()}
     failures = run_sweep(args.lengths, args.spreads, [names[n] for n in args.dtypes], args.seed,
                          args.ordered, args.head_dim)
+    if not args.no_directed:
+        failures += run_directed()
     print(f"targets: p99.9 <= {TARGET_P999:.3e}, max <= {TARGET_MAX:.3e} of max |V| "
           f"for the FP32 result, whole and split; {failures} configurations missed")
     return 1 if failures else 0
