@@ -1,0 +1,300 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+DEFAULT_FILES = "-f rtl/hh_top.f dv/models/fakeram7_64x256.v -f dv/tb/tb.f"
+TOP = "tb_top"
+UNIT_TOP = "tb"
+SHOWN_RESULTS = (
+    "kv_cycles",
+    "keys_per_cycle",
+    "k_rready_low",
+    "v_rready_low",
+    "stale_responses",
+    "recovery_cycles",
+)
+
+
+def parse_seeds(text):
+    seeds = []
+    for part in text.split(","):
+        if "-" in part:
+            first, last = part.split("-")
+            seeds.extend(range(int(first), int(last) + 1))
+        else:
+            seeds.append(int(part))
+    return seeds
+
+
+def read_table(path):
+    """Lines of a whitespace-separated table, without comments and blank lines."""
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for line in handle:
+            if line.lstrip().startswith("#"):
+                continue
+            line = line.strip()
+            if line:
+                rows.append(line)
+    return rows
+
+
+def read_tests(path):
+    tests = []
+    for line in read_table(path):
+        words = shlex.split(line, comments=True)
+        if len(words) < 3:
+            sys.exit(f"{path}: bad line: {line}")
+        test = {
+            "name": words[0],
+            "source": words[1],
+            "seeds": parse_seeds(words[2]),
+            "plusargs": [],
+            "gen_args": [],
+            "pre": None,
+            "files": [],
+        }
+        for word in words[3:]:
+            if word.startswith("+"):
+                test["plusargs"].append(word)
+            elif word.startswith("pre="):
+                test["pre"] = word[4:]
+            elif word.startswith("files="):
+                test["files"] += word[6:].split(",")
+            else:
+                test["gen_args"].append(word)
+        tests.append(test)
+    return tests
+
+
+def read_known(path):
+    known = {}
+    for line in read_table(path):
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+def expand(text, seed, build):
+    return text.replace("{seed}", str(seed)).replace("{build}", build)
+
+
+def top_and_files(test, args):
+    """Top module and file arguments of a test's simulation."""
+    if test["source"].startswith("unit:"):
+        return UNIT_TOP, ["-f", test["source"][5:]] + test["files"]
+    return TOP, shlex.split(args.files) + test["files"]
+
+
+def object_dir(args, top, files):
+    """Build folder of one top and file set, for a simulator with a build step."""
+    key = re.sub(r"[^A-Za-z0-9]+", "_", " ".join([top] + files)).strip("_")
+    return os.path.join(args.build, "obj", key[-80:])
+
+
+def prepare_case(test, seed, build, generator):
+    """Return the case folder of one run, generating it when the test names a scenario."""
+    source = test["source"]
+    if source.startswith("unit:"):
+        return None, None
+    if source == "case":
+        folder = os.path.join(ROOT, "dv", "tests", "cases", test["name"])
+        if not os.path.isdir(folder):
+            raise RuntimeError(f"no case folder {folder}")
+        return folder, None
+    if not source.startswith("gen:"):
+        raise RuntimeError(f"unknown source {source}")
+    scenario = source[4:]
+    out = os.path.join(build, "cases", f"{test['name']}_s{seed}")
+    shutil.rmtree(out, ignore_errors=True)
+    command = [sys.executable, generator, "--out", out, "--seed", str(seed)]
+    for option in test["gen_args"]:
+        key, _, value = expand(option, seed, build).partition("=")
+        command += [f"--{key}", value] if value else [f"--{key}"]
+    command.append(scenario)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"case generation failed: {result.stderr.strip()[-400:]}")
+    folder = os.path.join(out, scenario)
+    if not os.path.isdir(folder):
+        folder = out
+    return folder, shlex.join(command)
+
+
+def first_error(log):
+    """The testbench's own verdict if it failed, else the first error the run reported."""
+    errors = [line.strip() for line in log.splitlines() if re.search(r"\berror\b", line, re.I)]
+    for line in log.splitlines():
+        if "TB FAIL" in line:
+            return line.strip()
+    if errors:
+        return f"{len(errors)} errors, first: {errors[0]}"
+    return log.strip().splitlines()[-1] if log.strip() else "no output"
+
+
+def passed_log(test, code, log):
+    if code != 0:
+        return False
+    if test["source"].startswith("unit:"):
+        return re.search(r"\bPASS\b", log) is not None and re.search(r"\bFAIL\b", log) is None
+    return "TB PASS" in log and "TB FAIL" not in log
+
+
+def run_one(test, seed, args, built):
+    label = f"{test['name']} seed={seed}"
+    started = time.time()
+    log_path = os.path.join(args.build, "logs", f"{test['name']}_s{seed}.log")
+    top, files = top_and_files(test, args)
+    header = []
+
+    if args.build_cmd and not built.get((top, tuple(files))):
+        return label, False, "build failed", [], 0.0
+    try:
+        folder, gen_command = prepare_case(test, seed, args.build, args.generator)
+    except RuntimeError as error:
+        return label, False, str(error), [], 0.0
+    if gen_command:
+        header.append(f"# case: {gen_command}")
+
+    if test["pre"]:
+        pre = expand(test["pre"], seed, args.build)
+        header.append(f"# pre: {pre}")
+        result = subprocess.run(pre, shell=True, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            return label, False, f"pre step failed: {result.stderr.strip()[-400:]}", [], 0.0
+
+    objdir = object_dir(args, top, files)
+    command = shlex.split(args.sim_cmd.format(top=top, objdir=objdir))
+    command += shlex.split(args.sim_run_args.format(top=top, seed=seed))
+    if not args.build_cmd:
+        command += files
+    if folder:
+        command += [f"+case={folder}", f"+seed={seed}"]
+    command += [expand(word, seed, args.build) for word in test["plusargs"]]
+    header.append(f"# run: {shlex.join(command)}")
+    try:
+        result = subprocess.run(
+            command, cwd=ROOT, capture_output=True, text=True, timeout=args.timeout
+        )
+        log = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        log = (expired.stdout or b"").decode(errors="replace") + "\nerror: run timed out\n"
+        code = -1
+    except OSError as error:
+        log = f"error: simulator did not start: {error}\n"
+        code = -1
+    with open(log_path, "w") as handle:
+        handle.write("\n".join(header) + "\n" + log)
+
+    ok = passed_log(test, code, log)
+    results = [
+        line.split(None, 1)[1]
+        for line in log.splitlines()
+        if line.startswith("RESULT ") and line.split(None, 1)[1].split("=")[0] in SHOWN_RESULTS
+    ]
+    detail = "" if ok else first_error(log)
+    return label, ok, detail, results, time.time() - started
+
+
+def build_all(runs, args):
+    """Run the build command once for every top and file set, for a compiled simulator."""
+    built = {}
+    for test, _ in runs:
+        top, files = top_and_files(test, args)
+        if (top, tuple(files)) in built:
+            continue
+        objdir = object_dir(args, top, files)
+        os.makedirs(objdir, exist_ok=True)
+        command = shlex.split(args.build_cmd.format(top=top, objdir=objdir)) + files
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        log_name = os.path.basename(objdir) + ".build.log"
+        with open(os.path.join(args.build, "logs", log_name), "w") as handle:
+            handle.write(f"# build: {shlex.join(command)}\n" + result.stdout + result.stderr)
+        built[(top, tuple(files))] = result.returncode == 0
+        if result.returncode != 0:
+            print(f"build of {top} failed, see {args.build}/logs/{log_name}", flush=True)
+    return built
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the tests of the test list.")
+    parser.add_argument(
+        "--sim-cmd", required=True, help="simulator command; {top} and {objdir} are replaced"
+    )
+    parser.add_argument(
+        "--sim-run-args", default="", help="simulator options; {top} and {seed} are replaced"
+    )
+    parser.add_argument(
+        "--build-cmd",
+        default="",
+        help="build command of a compiled simulator, run once per top and file set with the"
+        " files appended; {top} and {objdir} are replaced",
+    )
+    parser.add_argument("--files", default=DEFAULT_FILES, help="file lists of the top-level runs")
+    parser.add_argument("--build", default="build/test", help="output folder")
+    parser.add_argument("--tests", default="dv/tests/tests.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--generator", default="dv/model/gen_case.py")
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--seed", type=int, help="run every test with this seed only")
+    parser.add_argument("--jobs", type=int, default=1, help="runs in parallel")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per run")
+    args = parser.parse_args()
+
+    os.chdir(ROOT)
+    args.build = os.path.abspath(args.build)
+    os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
+
+    tests = read_tests(args.tests)
+    known = read_known(args.known)
+    if args.only:
+        tests = [test for test in tests if re.search(args.only, test["name"])]
+    runs = [
+        (test, seed)
+        for test in tests
+        for seed in ([args.seed] if args.seed is not None else test["seeds"])
+    ]
+    built = build_all(runs, args) if args.build_cmd else {}
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, test, seed, args, built) for test, seed in runs]
+        for (test, _), future in zip(runs, futures):
+            label, ok, detail, results, seconds = future.result()
+            name = test["name"]
+            if ok:
+                passed += 1
+                status = "XPASS" if name in known else "PASS"
+            elif name in known:
+                known_failed += 1
+                status = "KNOWN"
+                detail = f"{detail} [known issue: {known[name]}]"
+            else:
+                failed += 1
+                status = "FAIL"
+            line = f"{status:5} {label} ({seconds:.0f} s)"
+            if ok and results:
+                line += " " + " ".join(results)
+            if detail:
+                line += f": {detail}"
+            print(line, flush=True)
+
+    if known_failed:
+        print(f"{known_failed} known issues failed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

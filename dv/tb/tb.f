@@ -1,0 +1,26 @@
++incdir+rtl/include
+dv/tb/tb_pkg.sv
+dv/tb/tb_hbm_rd.sv
+dv/tb/tb_hbm_wr.sv
+dv/tb/tb_hbm.sv
+dv/tb/tb_host.sv
+dv/tb/tb_top.sv
+dv/checkers/hh_axi_rd_chk.sv
+dv/checkers/hh_axi_wr_chk.sv
+dv/checkers/hh_axi_lite_chk.sv
+dv/checkers/hh_top_chk.sv
+dv/checkers/hh_cmd_chk.sv
+dv/checkers/hh_mport_chk.sv
+dv/checkers/hh_seq_chk.sv
+dv/checkers/hh_bt_chk.sv
+dv/checkers/hh_kvf_chk.sv
+dv/checkers/hh_deq_chk.sv
+dv/checkers/hh_score_chk.sv
+dv/checkers/hh_out_chk.sv
+dv/checkers/hh_wgt_chk.sv
+dv/checkers/hh_wgt_row_chk.sv
+dv/checkers/hh_mrg_chk.sv
+dv/checkers/hh_cover_chk.sv
+dv/checkers/hh_mport_prop_chk.sv
+dv/checkers/hh_cmd_cmpl_prop_chk.sv
+dv/checkers/hh_kvf_ids_chk.sv

@@ -1,0 +1,192 @@
+// Read side of the memory model for one AXI4 manager port.
+
+module tb_hbm_rd #(
+    parameter int ADDR_W = 48,
+    parameter int ID_W = 5,
+    parameter int DATA_W = 1024,
+    parameter int PORT = 0  // 0 K, 1 V, 2 M
+) (
+    input  logic              clk,
+    input  logic              eng_rst_n,
+    input  logic              arvalid,
+    output logic              arready,
+    input  logic [ADDR_W-1:0] araddr,
+    input  logic [  ID_W-1:0] arid,
+    input  logic [       7:0] arlen,
+    output logic              rvalid,
+    input  logic              rready,
+    output logic [  ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [       1:0] rresp,
+    output logic              rlast
+);
+  import tb_pkg::*;
+
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int WORDS = DATA_W / MEM_BEAT_W;
+  localparam int MAX_PENDING = 64;
+  localparam int PORT_K = 0;
+  localparam int PORT_V = 1;
+  localparam int STALE_HOLD = 64;  // cycles into the quiet interval for held responses
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned id;
+    int unsigned len;
+    int unsigned beat;
+    longint unsigned due;
+    longint unsigned serial;
+    int unsigned epoch;
+  } burst_t;
+
+  burst_t pending[$];
+  longint unsigned next_serial = 0;
+  longint current_serial = -1;  // burst of the beat on the bus
+  bit started = 1'b0;
+  bit single_read;  // every K or V beat may be read once in the whole case
+  bit beats_read[longint unsigned];
+
+  initial single_read = $test$plusargs("single_read") && (PORT == PORT_K || PORT == PORT_V);
+
+  initial begin
+    arready = 1'b0;
+    rvalid = 1'b0;
+    rid = '0;
+    rdata = '0;
+    rresp = 2'b00;
+    rlast = 1'b0;
+  end
+
+  function automatic int find_serial(longint serial);
+    for (int i = 0; i < pending.size(); i++) begin
+      if (longint'(pending[i].serial) == serial) return i;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int index;
+    int chosen;
+    int candidates[$];
+    bit [63:0] ids_seen;
+    burst_t burst;
+    logic [DATA_W-1:0] data;
+    longint unsigned beat_addr;
+    logic [1:0] resp;
+
+    if (!started) begin
+      if (settings_done) begin
+        stream_init(PORT);
+        started = 1'b1;
+      end
+    end else begin
+
+      // R HANDSHAKE
+      if (rvalid && rready) begin
+        index = find_serial(current_serial);
+        if (index < 0) begin
+          $error("hbm port %0d: beat of an unknown burst", PORT);
+        end else begin
+          if (pending[index].epoch != reset_epoch) stale_responses++;
+          pending[index].beat++;
+          if (pending[index].beat > pending[index].len) begin
+            pending.delete(index);
+            current_serial = -1;
+          end
+        end
+        if (PORT == PORT_K || PORT == PORT_V) begin
+          if (first_kv_cycle < 0) first_kv_cycle = longint'(cycle);
+          if (PORT == PORT_K) k_beats++;
+          else v_beats++;
+        end
+      end
+      if (rvalid && !rready) begin
+        if (PORT == PORT_K) k_rready_low++;
+        if (PORT == PORT_V) v_rready_low++;
+      end
+
+      // AR HANDSHAKE
+      if (arvalid && arready) begin
+        burst.addr = longint'(araddr);
+        burst.id   = int'(arid);
+        burst.len  = int'(arlen);
+        burst.beat = 0;
+        burst.due  = cycle + draw_range(PORT, read_lat_min, read_lat_max);
+        if (burst.addr <= hold_hi && burst.addr + longint'(burst.len + 1) * BEAT_BYTES > hold_lo)
+        begin
+          burst.due = cycle + hold_cycles;
+        end
+        burst.serial = next_serial++;
+        burst.epoch  = reset_epoch;
+        pending.push_back(burst);
+        if (single_read) begin
+          for (int i = 0; i <= burst.len; i++) begin
+            beat_addr = burst.addr + longint'(i) * BEAT_BYTES;
+            if (beats_read.exists(beat_addr)) begin
+              if (reread_beats == 0) $display("hbm port %0d: beat %h read again", PORT, beat_addr);
+              reread_beats++;
+            end
+            beats_read[beat_addr] = 1'b1;
+          end
+        end
+        if (PORT == PORT_K) k_bursts++;
+        if (PORT == PORT_V) v_bursts++;
+      end
+      arready <= (pending.size() < MAX_PENDING) && !draw_pct(PORT, bp_pct);
+
+      // ENGINE RESET
+      // Responses due during the engine's reset are held to just after it, so that
+      // they reach the engine in its quiet interval.
+      if (!eng_rst_n) begin
+        foreach (pending[i]) begin
+          if (pending[i].due < cycle + STALE_HOLD) pending[i].due = cycle + STALE_HOLD;
+        end
+      end
+
+      // R DRIVE
+      // A beat on the bus stays until taken. Otherwise the next beat comes from the
+      // oldest due burst of any ID, in any order across IDs when reordering is on.
+      if (!(rvalid && !rready)) begin
+        candidates.delete();
+        ids_seen = '0;
+        for (int i = 0; i < pending.size(); i++) begin
+          if (!ids_seen[pending[i].id] && pending[i].due <= cycle && (reorder || i == 0)) begin
+            candidates.push_back(i);
+          end
+          ids_seen[pending[i].id] = 1'b1;
+        end
+
+        chosen = -1;
+        if (candidates.size() > 0 && !draw_pct(PORT, bp_pct)) begin
+          index = find_serial(current_serial);
+          if (index >= 0 && (index inside {candidates}) && (!reorder || draw_pct(PORT, 50))) begin
+            chosen = index;
+          end else if (!reorder) begin
+            chosen = candidates[0];
+          end else begin
+            chosen = candidates[draw(PORT)%candidates.size()];
+          end
+        end
+
+        if (chosen >= 0) begin
+          burst = pending[chosen];
+          beat_addr = burst.addr + longint'(burst.beat) * BEAT_BYTES;
+          for (int w = 0; w < WORDS; w++) begin
+            data[w*MEM_BEAT_W+:MEM_BEAT_W] = mem_read(beat_addr + longint'(w) * MEM_BEAT_BYTES);
+          end
+          resp = lookup_resp(beat_addr, BEAT_BYTES, 1'b0);
+          if (resp != 2'b00) data = '0;
+          rvalid <= 1'b1;
+          rid <= ID_W'(burst.id);
+          rdata <= data;
+          rresp <= resp;
+          rlast <= (burst.beat == burst.len);
+          current_serial = longint'(burst.serial);
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,191 @@
+// Write side of the memory model for the M port.
+
+module tb_hbm_wr #(
+    parameter int ADDR_W = 48,
+    parameter int ID_W   = 3,
+    parameter int DATA_W = 256,
+    parameter int STREAM = 3
+) (
+    input  logic                clk,
+    input  logic                eng_rst_n,
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic [  ADDR_W-1:0] awaddr,
+    input  logic [    ID_W-1:0] awid,
+    input  logic [         7:0] awlen,
+    input  logic                wvalid,
+    output logic                wready,
+    input  logic [  DATA_W-1:0] wdata,
+    input  logic [DATA_W/8-1:0] wstrb,
+    input  logic                wlast,
+    output logic                bvalid,
+    input  logic                bready,
+    output logic [    ID_W-1:0] bid,
+    output logic [         1:0] bresp
+);
+  import tb_pkg::*;
+
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int MAX_PENDING = 16;
+  localparam int MAX_W_BEATS = 64;  // W beats taken ahead of their AW
+  localparam int STALE_HOLD = 64;  // cycles into the quiet interval for held responses
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned id;
+    int unsigned len;
+  } write_t;
+
+  typedef struct {
+    int unsigned id;
+    longint unsigned addr;
+    longint unsigned due;
+    logic [1:0] resp;
+    bit completion;
+    int unsigned epoch;
+  } response_t;
+
+  write_t writes[$];  // accepted AWs without their data
+  logic [DATA_W-1:0] w_data[$];  // accepted W beats without their AW
+  logic [DATA_W/8-1:0] w_strb[$];
+  bit w_last[$];
+  int unsigned w_bursts = 0;  // W bursts complete up to WLAST in the queue
+  response_t responses[$];
+  int current = -1;  // response on the bus
+  bit started = 1'b0;
+
+  initial begin
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    bid = '0;
+    bresp = 2'b00;
+  end
+
+  always @(posedge clk) begin
+    write_t write;
+    response_t response;
+    int chosen;
+    int candidates[$];
+    bit [63:0] ids_seen;
+    int unsigned beats;
+    bit last;
+    logic [MEM_BEAT_W-1:0] entry;
+
+    if (!started) begin
+      if (settings_done) begin
+        stream_init(STREAM);
+        started = 1'b1;
+      end
+    end else begin
+
+      // B HANDSHAKE
+      if (bvalid && bready) begin
+        if (responses[current].completion) begin
+          last_cmpl_cycle = longint'(cycle);
+          if (last_entry_error && cycle - last_entry_cycle > recovery_cycles) begin
+            recovery_cycles = cycle - last_entry_cycle;
+          end
+          last_entry_cycle = longint'(cycle);
+          entry = mem_read(responses[current].addr);
+          last_entry_error = entry[16];
+        end
+        if (responses[current].epoch != reset_epoch) stale_responses++;
+        responses.delete(current);
+        current = -1;
+      end
+
+      // AW HANDSHAKE
+      if (awvalid && awready) begin
+        write.addr = longint'(awaddr);
+        write.id   = int'(awid);
+        write.len  = int'(awlen);
+        writes.push_back(write);
+      end
+
+      // W HANDSHAKE
+      // W beats may come before their AW, and the model takes them either way.
+      if (wvalid && wready) begin
+        w_data.push_back(wdata);
+        w_strb.push_back(wstrb);
+        w_last.push_back(wlast);
+        if (wlast) w_bursts++;
+      end
+
+      // BURST COMPLETION
+      while (writes.size() > 0 && w_bursts > 0) begin
+        beats = 0;
+        write = writes.pop_front();
+        response.id = write.id;
+        response.addr = write.addr;
+        response.due = cycle + draw_range(STREAM, write_lat_min, write_lat_max);
+        response.resp = lookup_resp(write.addr, longint'(write.len + 1) * BEAT_BYTES, 1'b1);
+        response.completion = in_cring(write.addr);
+        response.epoch = reset_epoch;
+        forever begin
+          last = w_last.pop_front();
+          if (response.resp == 2'b00) begin
+            mem_write(write.addr + longint'(beats) * BEAT_BYTES, w_data.pop_front(),
+                      w_strb.pop_front());
+          end else begin
+            void'(w_data.pop_front());
+            void'(w_strb.pop_front());
+          end
+          beats++;
+          if (last) break;
+        end
+        w_bursts--;
+        if (beats != write.len + 1) begin
+          $error("hbm: write burst at %h has %0d beats, AWLEN %0d", write.addr, beats, write.len);
+        end
+        responses.push_back(response);
+      end
+
+      // ENGINE RESET
+      // A burst cut by the engine's reset can never be finished, so the interconnect
+      // model drops it rather than pair its AW with the next burst's data.
+      if (!eng_rst_n && (writes.size() > 0 || w_data.size() > 0)) begin
+        $display("hbm: %0d AWs and %0d W beats cut by engine reset are dropped", writes.size(),
+                 w_data.size());
+        writes.delete();
+        w_data.delete();
+        w_strb.delete();
+        w_last.delete();
+        w_bursts = 0;
+      end
+      if (!eng_rst_n) begin
+        foreach (responses[i]) begin
+          if (responses[i].due < cycle + STALE_HOLD) responses[i].due = cycle + STALE_HOLD;
+        end
+      end
+
+      awready <= eng_rst_n && (writes.size() < MAX_PENDING) && !draw_pct(STREAM, bp_pct);
+      wready  <= eng_rst_n && (w_data.size() < MAX_W_BEATS) && !draw_pct(STREAM, bp_pct);
+
+      // B DRIVE
+      if (!(bvalid && !bready)) begin
+        candidates.delete();
+        ids_seen = '0;
+        for (int i = 0; i < responses.size(); i++) begin
+          if (!ids_seen[responses[i].id] && responses[i].due <= cycle && (reorder || i == 0)) begin
+            candidates.push_back(i);
+          end
+          ids_seen[responses[i].id] = 1'b1;
+        end
+        chosen = -1;
+        if (candidates.size() > 0 && !draw_pct(STREAM, bp_pct)) begin
+          chosen = reorder ? candidates[draw(STREAM)%candidates.size()] : candidates[0];
+        end
+        if (chosen >= 0) begin
+          bvalid <= 1'b1;
+          bid <= ID_W'(responses[chosen].id);
+          bresp <= responses[chosen].resp;
+          current = chosen;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,619 @@
+// Host model: AXI4-Lite manager that runs the case script and checks the results.
+
+module tb_host (
+    clk,
+    eng_rst_n,
+    axl_awvalid,
+    axl_awready,
+    axl_awaddr,
+    axl_wvalid,
+    axl_wready,
+    axl_wdata,
+    axl_wstrb,
+    axl_bvalid,
+    axl_bready,
+    axl_bresp,
+    axl_arvalid,
+    axl_arready,
+    axl_araddr,
+    axl_rvalid,
+    axl_rready,
+    axl_rdata,
+    axl_rresp,
+    irq
+);
+
+  import tb_pkg::*;
+
+  `include "hh_defs.vh"
+  `include "hh_desc.vh"
+  `include "hh_regs.vh"
+
+  input clk;
+  output logic eng_rst_n;
+  output logic axl_awvalid;
+  input axl_awready;
+  output logic [AXL_ADDR_W-1:0] axl_awaddr;
+  output logic axl_wvalid;
+  input axl_wready;
+  output logic [AXL_DATA_W-1:0] axl_wdata;
+  output logic [AXL_DATA_W/8-1:0] axl_wstrb;
+  input axl_bvalid;
+  output logic axl_bready;
+  input [1:0] axl_bresp;
+  output logic axl_arvalid;
+  input axl_arready;
+  output logic [AXL_ADDR_W-1:0] axl_araddr;
+  input axl_rvalid;
+  output logic axl_rready;
+  input [AXL_DATA_W-1:0] axl_rdata;
+  input [1:0] axl_rresp;
+  input irq;
+
+  localparam realtime CLOCK_PERIOD = 3.0ns;
+  localparam int RESET_CYCLES = 8;
+  localparam int POLL_GAP = 16;  // cycles between CRING_PROD polls
+  localparam int HOST_STREAM = 8;
+
+  // CASE FILES
+  string case_dir;
+  string script[$];
+  logic [255:0] expect_cmpl_data[$];
+  logic [31:0] expect_cmpl_mask[$];
+
+  // HOST STATE
+  logic [15:0] dring_head;
+  logic [15:0] prod_seen;  // last CRING_PROD read
+  logic [15:0] cmpl_index;  // ring index of the next entry to check
+  int unsigned cmpl_total;  // entries seen since the start, over resets
+  int unsigned cmpl_checked;
+  longint unsigned dring_base;
+  int unsigned dring_log2;
+  int unsigned key_bytes;  // of the submitted jobs that read keys
+  bit mixed_keys;  // those jobs differ in key size
+  bit verbose;
+  bit overlap_reads;
+
+  initial begin
+    verbose = $test$plusargs("verbose");
+    overlap_reads = $test$plusargs("overlap_reads");
+    dring_head = '0;
+    prod_seen = '0;
+    cmpl_index = '0;
+    cmpl_total = 0;
+    cmpl_checked = 0;
+    dring_base = 0;
+    dring_log2 = 0;
+    key_bytes = 0;
+    mixed_keys = 1'b0;
+    eng_rst_n = 1'b1;
+    axl_awvalid = 1'b0;
+    axl_awaddr = '0;
+    axl_wvalid = 1'b0;
+    axl_wdata = '0;
+    axl_wstrb = '0;
+    axl_bready = 1'b0;
+    axl_arvalid = 1'b0;
+    axl_araddr = '0;
+    axl_rready = 1'b0;
+  end
+
+  // FAILURE AND RESULTS
+  task automatic print_results();
+    longint span;
+    real keys;
+    $display("RESULT total_cycles=%0d", cycle);
+    $display("RESULT k_bursts=%0d", k_bursts);
+    $display("RESULT v_bursts=%0d", v_bursts);
+    $display("RESULT k_beats=%0d", k_beats);
+    $display("RESULT v_beats=%0d", v_beats);
+    $display("RESULT k_rready_low=%0d", k_rready_low);
+    $display("RESULT v_rready_low=%0d", v_rready_low);
+    $display("RESULT stale_responses=%0d", stale_responses);
+    $display("RESULT recovery_cycles=%0d", recovery_cycles);
+    if (first_kv_cycle >= 0 && last_cmpl_cycle > first_kv_cycle) begin
+      span = last_cmpl_cycle - first_kv_cycle;
+      $display("RESULT kv_cycles=%0d", span);
+      if (key_bytes > 0 && !mixed_keys) begin
+        keys = real'(k_beats) * KV_BEAT_BYTES / key_bytes;
+        $display("RESULT keys=%0d", longint'(keys));
+        $display("RESULT keys_per_cycle=%0.4f", keys / span);
+      end
+    end
+  endtask
+
+  // Some simulators run on to the next wait after $finish, so the caller waits there.
+  task automatic stop();
+    $finish;
+    @(negedge clk);
+  endtask
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+    print_results();
+    $display("TB FAIL: %s", message);
+    stop();
+  endtask
+
+  // AXI4-LITE ACCESSES
+  // The host drives and samples at falling edges, where every signal holds the value
+  // the next rising edge will see, so the result does not depend on process order.
+  task automatic axl_write(input logic [11:0] offset, input logic [31:0] value,
+                           output logic [1:0] resp, output longint unsigned accepted);
+    int aw_delay;
+    int w_delay;
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    bit aw_fire;
+    bit w_fire;
+    bit b_fire;
+    int count = 0;
+
+    aw_delay = draw_pct(HOST_STREAM, 25) ? draw_range(HOST_STREAM, 1, 3) : 0;
+    w_delay  = draw_pct(HOST_STREAM, 25) ? draw_range(HOST_STREAM, 1, 3) : 0;
+    @(negedge clk);
+    axl_awaddr  = offset;
+    axl_wdata   = value;
+    axl_wstrb   = '1;
+    axl_awvalid = (aw_delay == 0);
+    axl_wvalid  = (w_delay == 0);
+    axl_bready  = !draw_pct(HOST_STREAM, bp_pct);
+    while (!(aw_done && w_done)) begin
+      aw_fire  = axl_awvalid && axl_awready;
+      w_fire   = axl_wvalid && axl_wready;
+      accepted = cycle;
+      if (axl_bvalid) fail($sformatf("AXI-Lite B before AW and W at %h", offset));
+      @(negedge clk);
+      count++;
+      aw_done |= aw_fire;
+      w_done |= w_fire;
+      axl_awvalid = !aw_done && count >= aw_delay;
+      axl_wvalid  = !w_done && count >= w_delay;
+    end
+    forever begin
+      b_fire = axl_bvalid && axl_bready;
+      resp   = axl_bresp;
+      @(negedge clk);
+      if (b_fire) break;
+      axl_bready = !draw_pct(HOST_STREAM, bp_pct);
+    end
+    axl_bready = 1'b0;
+  endtask
+
+  task automatic axl_read(input logic [11:0] offset, output logic [31:0] value,
+                          output logic [1:0] resp, output longint unsigned accepted);
+    bit ar_fire;
+    bit r_fire;
+    @(negedge clk);
+    axl_araddr  = offset;
+    axl_arvalid = 1'b1;
+    axl_rready  = !draw_pct(HOST_STREAM, bp_pct);
+    forever begin
+      ar_fire = axl_arvalid && axl_arready;
+      r_fire  = axl_rvalid && axl_rready;
+      if (ar_fire) accepted = cycle;
+      value = axl_rdata;
+      resp  = axl_rresp;
+      @(negedge clk);
+      if (ar_fire) axl_arvalid = 1'b0;
+      if (r_fire) break;
+      axl_rready = !draw_pct(HOST_STREAM, bp_pct);
+    end
+    axl_arvalid = 1'b0;
+    axl_rready  = 1'b0;
+  endtask
+
+  // Register write that also keeps the host's view of the rings.
+  // Registers that only the host changes, so a read is known to return the old value.
+  function automatic bit host_owned(logic [11:0] offset);
+    return offset inside {REG_CTRL, REG_IRQ_ENABLE, REG_DRING_BASE_LO, REG_DRING_BASE_HI,
+        REG_DRING_SIZE, REG_DRING_HEAD, REG_CRING_BASE_LO, REG_CRING_BASE_HI, REG_CRING_SIZE,
+        REG_CRING_CONS, REG_KPOOL_BASE_LO, REG_KPOOL_BASE_HI, REG_VPOOL_BASE_LO,
+        REG_VPOOL_BASE_HI, REG_POOL_PAGES, REG_PAGE_STRIDE, REG_KSCALE_BASE_LO,
+        REG_KSCALE_BASE_HI, REG_VSCALE_BASE_LO, REG_VSCALE_BASE_HI, REG_SCALE_STRIDE,
+        REG_WDOG_LIMIT};
+  endfunction
+
+  // With +overlap_reads a write to such a register goes out together with a read of
+  // it. A read taken no later than the write must return the value before the write.
+  task automatic reg_write(logic [11:0] offset, logic [31:0] value);
+    logic [1:0] resp;
+    logic [1:0] read_resp;
+    logic [31:0] old_value;
+    logic [31:0] read_value;
+    longint unsigned write_cycle;
+    longint unsigned read_cycle;
+
+    if (overlap_reads && host_owned(offset)) begin
+      axl_read(offset, old_value, read_resp, read_cycle);
+      fork
+        axl_write(offset, value, resp, write_cycle);
+        axl_read(offset, read_value, read_resp, read_cycle);
+      join
+      if (verbose) begin
+        $display("host: cycle %0d: read of %h taken in cycle %0d, write in %0d", cycle, offset,
+                 read_cycle, write_cycle);
+      end
+      if (read_cycle <= write_cycle && read_value !== old_value) begin
+        fail($sformatf(
+             "register %h read with its write returned %h, value before %h",
+             offset,
+             read_value,
+             old_value
+             ));
+      end
+    end else begin
+      axl_write(offset, value, resp, write_cycle);
+    end
+    if (verbose)
+      $display("host: cycle %0d: write %h = %h answered %0d", cycle, offset, value, resp);
+    if (resp != AXI_RESP_OKAY) begin
+      $display("host: write %h = %h answered %0d", offset, value, resp);
+      return;
+    end
+    case (offset)
+      REG_DRING_BASE_LO: dring_base[31:0] = value;
+      REG_DRING_BASE_HI: dring_base[47:32] = value[15:0];
+      REG_DRING_SIZE: dring_log2 = value;
+      REG_DRING_HEAD: dring_head = value[15:0];
+      REG_CRING_BASE_LO: cring_base[31:0] = value;
+      REG_CRING_BASE_HI: cring_base[47:32] = value[15:0];
+      REG_CRING_SIZE: cring_log2 = value;
+      default: ;
+    endcase
+  endtask
+
+  // RESET
+  // Reset is asserted and released between clock edges, as an asynchronous source would.
+  // The call returns one edge after release, so an access that follows is already on
+  // the bus at the edge where the engine leaves reset and must wait for the next one.
+  task automatic engine_reset();
+    #(CLOCK_PERIOD / 4);
+    eng_rst_n = 1'b0;
+    reset_epoch++;
+    repeat (RESET_CYCLES) @(posedge clk);
+    #(CLOCK_PERIOD / 4);
+    eng_rst_n = 1'b1;
+    @(posedge clk);
+
+    dring_head = '0;
+    prod_seen  = '0;
+    cmpl_index = '0;
+    dring_base = 0;
+    dring_log2 = 0;
+    cring_base = 0;
+    cring_log2 = 0;
+  endtask
+
+  // FILE READING
+  function automatic bit strip_line(inout string line);
+    int first;
+    int last;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == 8'h23) begin
+        line = line.substr(0, i - 1);
+        break;
+      end
+    end
+    first = 0;
+    last  = line.len() - 1;
+    while (first <= last && (line[first] inside {8'h20, 8'h09, 8'h0A, 8'h0D})) first++;
+    while (last >= first && (line[last] inside {8'h20, 8'h09, 8'h0A, 8'h0D})) last--;
+    line = (first <= last) ? line.substr(first, last) : "";
+    return line.len() > 0;
+  endfunction
+
+  task automatic read_lines(string path, output string lines[$]);
+    int fd;
+    string line;
+    lines.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (strip_line(line)) lines.push_back(line);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic int split(string line, output string words[$]);
+    int start = -1;
+    words.delete();
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] inside {8'h20, 8'h09}) begin
+        if (start >= 0) words.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+    return words.size();
+  endfunction
+
+  function automatic logic [255:0] byte_mask(logic [31:0] mask);
+    logic [255:0] bits;
+    for (int i = 0; i < 32; i++) bits[8*i+:8] = {8{mask[i]}};
+    return bits;
+  endfunction
+
+  task automatic load_case();
+    string lines[$];
+    string word;
+    longint unsigned addr;
+    longint unsigned low;
+    longint unsigned high;
+    logic [255:0] data;
+    logic [31:0] mask;
+    int unsigned number;
+    int unsigned latency[4];
+    int fields;
+
+    if (!$value$plusargs("case=%s", case_dir)) fail("no +case=DIR given");
+    read_lines({case_dir, "/case.txt"}, lines);
+
+    // settings, taken before the run whatever their place
+    foreach (lines[i]) begin
+      void'($sscanf(lines[i], "%s", word));
+      if (word == "seed") begin
+        void'($sscanf(lines[i], "%s %d", word, number));
+        seed = number;
+      end else if (word == "lat") begin
+        if ($sscanf(
+                lines[i], "%s %d %d %d %d", word, latency[0], latency[1], latency[2], latency[3]
+            ) != 5) begin
+          fail({"bad line: ", lines[i]});
+        end
+        read_lat_min  = latency[0];
+        read_lat_max  = latency[1];
+        write_lat_min = latency[2];
+        write_lat_max = latency[3];
+      end else if (word == "reorder") begin
+        void'($sscanf(lines[i], "%s %d", word, number));
+        reorder = (number != 0);
+      end else if (word == "bp") begin
+        void'($sscanf(lines[i], "%s %d", word, number));
+        bp_pct = number;
+      end else if (word == "timeout") begin
+        void'($sscanf(lines[i], "%s %d", word, number));
+        timeout_cycles = number;
+      end else if (word == "err") begin
+        string kind;
+        string dir;
+        if ($sscanf(lines[i], "%s %h %h %s %s", word, low, high, kind, dir) != 5) begin
+          fail({"bad line: ", lines[i]});
+        end
+        err_lo.push_back(low);
+        err_hi.push_back(high);
+        err_resp.push_back(kind == "DECERR" ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
+        err_is_write.push_back(dir == "W");
+        if (!(kind inside {"SLVERR", "DECERR"}) || !(dir inside {"R", "W"})) begin
+          fail({"bad line: ", lines[i]});
+        end
+      end else begin
+        script.push_back(lines[i]);
+      end
+    end
+
+    // a run seed or backpressure on the command line overrides the case's own
+    if ($value$plusargs("seed=%d", number)) seed = number;
+    if ($value$plusargs("bp=%d", number)) bp_pct = number;
+    if ($value$plusargs("hold_lo=%h", addr)) hold_lo = addr;
+    if ($value$plusargs("hold_hi=%h", addr)) hold_hi = addr;
+    if ($value$plusargs("hold_cycles=%d", number)) hold_cycles = number;
+
+    read_lines({case_dir, "/mem.hex"}, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "%h %h", addr, data) != 2) fail({"bad mem.hex line: ", lines[i]});
+      mem_write(addr, data, '1);
+    end
+
+    read_lines({case_dir, "/expect_cmpl.hex"}, lines);
+    foreach (lines[i]) begin
+      string words[$];
+      mask   = '1;
+      fields = split(lines[i], words);
+      if (fields < 1 || fields > 2) fail({"bad expect_cmpl.hex line: ", lines[i]});
+      void'($sscanf(words[0], "%h", data));
+      if (fields == 2) void'($sscanf(words[1], "%h", mask));
+      expect_cmpl_data.push_back(data);
+      expect_cmpl_mask.push_back(mask);
+    end
+
+    stream_init(HOST_STREAM);
+    settings_done = 1'b1;
+  endtask
+
+  // COMMANDS
+  // The key size of every job that reads keys sets the key count of the run.
+  task automatic submit(int unsigned count);
+    logic [DESC_W-1:0] desc;
+    longint unsigned slot_addr;
+    int unsigned bytes;
+    for (int i = 0; i < count && dring_log2 > 0; i++) begin
+      slot_addr = dring_base + 64 * ((longint'(dring_head) + i) & ((64'd1 << dring_log2) - 1));
+      desc = {mem_read(slot_addr + 32), mem_read(slot_addr)};
+      if (desc[D_OPCODE_LSB+:D_OPCODE_W] inside {JOB_DECODE, JOB_PREFILL, JOB_PARTITION} &&
+          desc[D_HD_LSB+:HD_W] <= HD_256 && desc[D_DTYPE_LSB+:DTYPE_W] <= DTYPE_INT8) begin
+        bytes = (64 << desc[D_HD_LSB+:HD_W]) * (desc[D_DTYPE_LSB+:DTYPE_W] == DTYPE_BF16 ? 2 : 1);
+        if (key_bytes == 0) key_bytes = bytes;
+        else if (bytes != key_bytes) mixed_keys = 1'b1;
+      end
+    end
+    reg_write(REG_DRING_HEAD, 32'(dring_head + 16'(count)));
+  endtask
+
+  task automatic poll_completions();
+    logic [31:0] value;
+    logic [1:0] resp;
+    longint unsigned accepted;
+    axl_read(REG_CRING_PROD, value, resp, accepted);
+    cmpl_total += 16'(value[15:0] - prod_seen);
+    prod_seen = value[15:0];
+  endtask
+
+  task automatic wait_completions(int unsigned total);
+    longint unsigned addr;
+    logic [255:0] actual;
+    logic [255:0] mask;
+    poll_completions();
+    while (cmpl_total < total) begin
+      repeat (POLL_GAP) @(posedge clk);
+      poll_completions();
+    end
+    while (cmpl_checked < total) begin
+      if (cmpl_checked >= expect_cmpl_data.size()) begin
+        fail($sformatf("completion %0d has no expected entry", cmpl_checked));
+      end
+      addr   = cring_base + 32 * (longint'(cmpl_index) & ((64'd1 << cring_log2) - 1));
+      actual = mem_read(addr);
+      mask   = byte_mask(expect_cmpl_mask[cmpl_checked]);
+      if (((actual ^ expect_cmpl_data[cmpl_checked]) & mask) !== '0) begin
+        fail($sformatf(
+             "completion %0d at %h: expected %h actual %h mask %h",
+             cmpl_checked,
+             addr,
+             expect_cmpl_data[cmpl_checked],
+             actual,
+             expect_cmpl_mask[cmpl_checked]
+             ));
+      end
+      cmpl_checked++;
+      cmpl_index++;
+    end
+    reg_write(REG_CRING_CONS, 32'(cmpl_index));
+  endtask
+
+  task automatic check_memory();
+    string lines[$];
+    longint unsigned addr;
+    logic [255:0] expected;
+    logic [255:0] actual;
+    logic [31:0] mask;
+    int wrong = 0;
+    string first;
+
+    read_lines({case_dir, "/expect_mem.hex"}, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "%h %h %h", addr, expected, mask) != 3) begin
+        fail({"bad expect_mem.hex line: ", lines[i]});
+      end
+      actual = mem_read(addr);
+      if (((actual ^ expected) & byte_mask(mask)) !== '0) begin
+        if (wrong == 0) begin
+          first = $sformatf("memory at %h: expected %h actual %h mask %h", addr, expected, actual,
+                            mask);
+        end
+        wrong++;
+      end
+    end
+    if (wrong > 0) fail($sformatf("%s (%0d beats wrong)", first, wrong));
+  endtask
+
+  task automatic finish_case();
+    int unsigned number;
+    int unsigned min_pct;
+    real keys;
+    real rate;
+    poll_completions();
+    if (cmpl_total != cmpl_checked) begin
+      fail($sformatf("%0d completions written, %0d checked", cmpl_total, cmpl_checked));
+    end
+    if (cmpl_checked != expect_cmpl_data.size()) begin
+      fail($sformatf("%0d completions checked, %0d expected", cmpl_checked, expect_cmpl_data.size()
+           ));
+    end
+    if ($value$plusargs("min_keys_pct=%d", min_pct)) begin
+      if (first_kv_cycle < 0 || last_cmpl_cycle <= first_kv_cycle || key_bytes == 0 ||
+          mixed_keys) begin
+        fail("no throughput figure for the +min_keys_pct check");
+      end
+      keys = real'(k_beats) * KV_BEAT_BYTES / key_bytes;
+      rate = keys / (last_cmpl_cycle - first_kv_cycle);
+      if (rate * 100 < min_pct) begin
+        fail($sformatf("%0.4f keys per cycle, below the %0d %% target", rate, min_pct));
+      end
+    end
+    if ($value$plusargs("max_recovery=%d", number) && recovery_cycles > number) begin
+      fail($sformatf(
+           "%0d cycles from an entry with its error bit to the next, limit %0d",
+           recovery_cycles,
+           number
+           ));
+    end
+    if (reread_beats != 0) fail($sformatf("%0d K and V beats read more than once", reread_beats));
+    if ($test$plusargs("expect_stale") && stale_responses == 0) begin
+      fail("no response to a request from before the reset arrived after it");
+    end
+    check_memory();
+    print_results();
+    if (errors == 0) $display("TB PASS");
+    else $display("TB FAIL: %0d errors", errors);
+    stop();
+  endtask
+
+  task automatic run_line(string line);
+    string word;
+    logic [31:0] offset;
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] actual;
+    logic [1:0] resp;
+    longint unsigned accepted;
+    int unsigned count;
+
+    void'($sscanf(line, "%s", word));
+    if (verbose) $display("host: cycle %0d: %s", cycle, line);
+    case (word)
+      "reg": begin
+        if ($sscanf(line, "%s %h %h", word, offset, value) != 3) fail({"bad line: ", line});
+        reg_write(offset[11:0], value);
+      end
+      "expect_reg": begin
+        if ($sscanf(line, "%s %h %h %h", word, offset, value, mask) != 4) begin
+          fail({"bad line: ", line});
+        end
+        axl_read(offset[11:0], actual, resp, accepted);
+        if (((actual ^ value) & mask) !== '0) begin
+          fail($sformatf("register %h: expected %h actual %h mask %h", offset, value, actual, mask
+               ));
+        end
+      end
+      "submit": begin
+        void'($sscanf(line, "%s %d", word, count));
+        submit(count);
+      end
+      "wait_cmpl": begin
+        void'($sscanf(line, "%s %d", word, count));
+        wait_completions(count);
+      end
+      "wait_irq": begin
+        while (irq !== 1'b1) @(negedge clk);
+      end
+      "wait": begin
+        void'($sscanf(line, "%s %d", word, count));
+        repeat (count) @(posedge clk);
+      end
+      "reset": engine_reset();
+      "end":   finish_case();
+      default: fail({"unknown command: ", line});
+    endcase
+  endtask
+
+  // SCRIPT
+  // Power-on reset falls a quarter period after time 0, before the first clock edge,
+  // so that it is an edge every simulator sees and the asynchronous reset takes effect.
+  initial begin
+    load_case();
+    #(CLOCK_PERIOD / 4);
+    eng_rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    #(CLOCK_PERIOD / 4);
+    eng_rst_n = 1'b1;
+    @(posedge clk);
+    foreach (script[i]) run_line(script[i]);
+    fail("case.txt has no end");
+  end
+
+endmodule

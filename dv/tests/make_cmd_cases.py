@@ -1,0 +1,622 @@
+#!/usr/bin/env python3
+import os
+import struct
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+
+# REGISTERS
+ID, VERSION, CTRL, STATUS = 0x000, 0x004, 0x008, 0x00C
+IRQ_STATUS, IRQ_ENABLE = 0x010, 0x014
+DRING_BASE_LO, DRING_BASE_HI, DRING_SIZE, DRING_HEAD, DRING_TAIL = 0x020, 0x024, 0x028, 0x02C, 0x030
+CRING_BASE_LO, CRING_BASE_HI, CRING_SIZE, CRING_PROD, CRING_CONS = 0x040, 0x044, 0x048, 0x04C, 0x050
+KPOOL_BASE_LO, KPOOL_BASE_HI, VPOOL_BASE_LO, VPOOL_BASE_HI = 0x060, 0x064, 0x068, 0x06C
+POOL_PAGES, PAGE_STRIDE = 0x070, 0x074
+KSCALE_BASE_LO, KSCALE_BASE_HI, VSCALE_BASE_LO, VSCALE_BASE_HI = 0x078, 0x07C, 0x080, 0x084
+SCALE_STRIDE, WDOG_LIMIT = 0x088, 0x090
+OUTST_K, OUTST_V, OUTST_M = 0x0A0, 0x0A4, 0x0A8
+CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT = 0x0B0, 0x0B4, 0x0B8, 0x0BC
+JOBS_DONE, JOBS_FAILED = 0x0C0, 0x0C4
+
+RESET_VALUES = {
+    ID: 0x48484154,
+    VERSION: 0x00010000,
+    CTRL: 0,
+    IRQ_STATUS: 0,
+    IRQ_ENABLE: 0,
+    DRING_BASE_LO: 0,
+    DRING_BASE_HI: 0,
+    DRING_SIZE: 0,
+    DRING_HEAD: 0,
+    DRING_TAIL: 0,
+    CRING_BASE_LO: 0,
+    CRING_BASE_HI: 0,
+    CRING_SIZE: 0,
+    CRING_PROD: 0,
+    CRING_CONS: 0,
+    KPOOL_BASE_LO: 0,
+    KPOOL_BASE_HI: 0,
+    VPOOL_BASE_LO: 0,
+    VPOOL_BASE_HI: 0,
+    POOL_PAGES: 0,
+    PAGE_STRIDE: 0,
+    KSCALE_BASE_LO: 0,
+    KSCALE_BASE_HI: 0,
+    VSCALE_BASE_LO: 0,
+    VSCALE_BASE_HI: 0,
+    SCALE_STRIDE: 0,
+    WDOG_LIMIT: 0,
+    OUTST_K: 0,
+    OUTST_V: 0,
+    OUTST_M: 0,
+    CWERR_INDEX: 0,
+    CWERR_WORD0: 0,
+    CWERR_WORD1: 0,
+    CWERR_COUNT: 0,
+    JOBS_DONE: 0,
+    JOBS_FAILED: 0,
+}
+READ_ONLY = [ID, VERSION, STATUS, DRING_TAIL, CRING_PROD, OUTST_K, OUTST_V, OUTST_M,
+             CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT, JOBS_DONE, JOBS_FAILED]
+# read-write registers: bits kept, and bits checked on read-back (the width of the
+# enable and size fields past their defined bits is not specified). Base and stride
+# bits below their alignment read as zero.
+FULL = 0xFFFFFFFF
+READ_WRITE = {
+    IRQ_ENABLE: (0xF, 0xF),
+    DRING_BASE_LO: (FULL & ~0x3F, FULL),
+    DRING_BASE_HI: (0xFFFF, FULL),
+    DRING_SIZE: (0xF, 0xF),
+    DRING_HEAD: (0xFFFF, FULL),
+    CRING_BASE_LO: (FULL & ~0x1F, FULL),
+    CRING_BASE_HI: (0xFFFF, FULL),
+    CRING_SIZE: (0xF, 0xF),
+    CRING_CONS: (0xFFFF, FULL),
+    KPOOL_BASE_LO: (FULL & ~0xFFF, FULL),
+    KPOOL_BASE_HI: (0xFFFF, FULL),
+    VPOOL_BASE_LO: (FULL & ~0xFFF, FULL),
+    VPOOL_BASE_HI: (0xFFFF, FULL),
+    POOL_PAGES: (FULL, FULL),
+    PAGE_STRIDE: (FULL & ~0xFFF, FULL),
+    KSCALE_BASE_LO: (FULL & ~0xFFF, FULL),
+    KSCALE_BASE_HI: (0xFFFF, FULL),
+    VSCALE_BASE_LO: (FULL & ~0xFFF, FULL),
+    VSCALE_BASE_HI: (0xFFFF, FULL),
+    SCALE_STRIDE: (FULL & ~0xFF, FULL),
+    WDOG_LIMIT: (FULL, FULL),
+}
+IDLE_ONLY = [DRING_BASE_LO, DRING_BASE_HI, DRING_SIZE, CRING_BASE_LO, CRING_BASE_HI, CRING_SIZE,
+             KPOOL_BASE_LO, KPOOL_BASE_HI, VPOOL_BASE_LO, VPOOL_BASE_HI, POOL_PAGES, PAGE_STRIDE,
+             KSCALE_BASE_LO, KSCALE_BASE_HI, VSCALE_BASE_LO, VSCALE_BASE_HI, SCALE_STRIDE,
+             WDOG_LIMIT]
+STATUS_IDLE, STATUS_QUIET, STATUS_QUIESCED = 0x1, 0x4, 0x8
+IRQ_CMPL, IRQ_JOB_ERR, IRQ_IDLE = 0x1, 0x2, 0x8
+
+# ADDRESS MAP
+DRING_BASE = 0x10000
+CRING_BASE = 0x20000
+KPOOL_BASE = 0x1000000
+VPOOL_BASE = 0x2000000
+KSCALE_BASE = 0x3000000
+VSCALE_BASE = 0x4000000
+POOL = 0x100
+STRIDE = 0x4000  # one FP8 slice of 16 tokens at d = 128 for 8 KV heads
+SCALES = 0x100
+BT_ADDR = 0x100000
+Q_ADDR = 0x200000
+OUT_ADDR = 0x300000
+OUT_SPAN = 0x1000
+AUX_ADDR = 0x400000
+OUT_BYTES = 8 * 128 * 2  # eight rows of d = 128 in BF16
+FILL = 0xA5
+
+ERR_DESC_MALFORMED = 0x01
+ERR_DESC_READ = 0x02
+ERR_WATCHDOG = 0x0A
+IRQ_CWERR = 0x4
+
+
+def desc(opcode=1, dtype=1, smode=1, hd=1, ps=0, fence=0, group=8, tokens=1, kvheads=1,
+         length=0, qpos=0, window=0, part_pages=0, part_count=0, part_first=0, tag=0,
+         sm_scale=0x3DB504F3, kvfirst=0, bt=BT_ADDR, q=Q_ADDR, out=OUT_ADDR, aux=AUX_ADDR,
+         rsvd_bit31=0):
+    word0 = (opcode | dtype << 4 | smode << 6 | hd << 8 | ps << 10 | fence << 12 | group << 16
+             | tokens << 20 | kvheads << 24 | rsvd_bit31 << 31)
+    words = [word0, length, qpos, window, part_pages | part_count << 16, part_first | tag << 16,
+             sm_scale, kvfirst]
+    return struct.pack("<8I4Q", *words, bt, q, out, aux)
+
+
+def completion(tag, dindex, code=0, subcode=0):
+    word0 = tag | (1 << 16 if code else 0) | code << 24
+    word1 = subcode | dindex << 16
+    return struct.pack("<2I24x", word0, word1)
+
+
+def hexbeat(data):
+    return data[::-1].hex().upper()
+
+
+class Case:
+    def __init__(self, name):
+        self.name = name
+        self.settings = []
+        self.script = []
+        self.mem = {}
+        self.expect_mem = {}
+        self.expect_cmpl = []
+
+    def put(self, addr, data):
+        for offset in range(0, len(data), 32):
+            self.mem[addr + offset] = data[offset:offset + 32].ljust(32, b"\0")
+
+    def reg(self, offset, value):
+        self.script.append(f"reg {offset:03X} {value:X}")
+
+    def expect_reg(self, offset, value, mask=0xFFFFFFFF):
+        self.script.append(f"expect_reg {offset:03X} {value:X} {mask:X}")
+
+    def line(self, text):
+        self.script.append(text)
+
+    def setup(self, dring_log2, cring_log2, enable=True, irq_enable=0):
+        for offset, value in [
+            (DRING_BASE_LO, DRING_BASE), (DRING_BASE_HI, 0), (DRING_SIZE, dring_log2),
+            (CRING_BASE_LO, CRING_BASE), (CRING_BASE_HI, 0), (CRING_SIZE, cring_log2),
+            (KPOOL_BASE_LO, KPOOL_BASE), (KPOOL_BASE_HI, 0),
+            (VPOOL_BASE_LO, VPOOL_BASE), (VPOOL_BASE_HI, 0),
+            (KSCALE_BASE_LO, KSCALE_BASE), (KSCALE_BASE_HI, 0),
+            (VSCALE_BASE_LO, VSCALE_BASE), (VSCALE_BASE_HI, 0),
+            (POOL_PAGES, POOL), (PAGE_STRIDE, STRIDE), (SCALE_STRIDE, SCALES),
+            (IRQ_ENABLE, irq_enable),
+        ]:
+            self.reg(offset, value)
+        if enable:
+            self.reg(CTRL, 1)
+
+    def slot(self, index, data):
+        self.put(DRING_BASE + 64 * index, data)
+
+    def zero_output(self, slot):
+        """Output block of a length-0 decode job: filled beforehand, zeros expected."""
+        addr = OUT_ADDR + OUT_SPAN * slot
+        self.put(addr, bytes([FILL]) * OUT_BYTES)
+        for offset in range(0, OUT_BYTES, 32):
+            self.expect_mem[addr + offset] = bytes(32)
+
+    def expect_nothing(self):
+        """A completion entry whose write fails leaves its slot as it was."""
+        self.expect_cmpl.append(None)
+
+    def write(self):
+        folder = os.path.join(HERE, "cases", self.name)
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "case.txt"), "w") as handle:
+            handle.write("\n".join(self.settings + self.script + ["end"]) + "\n")
+        with open(os.path.join(folder, "mem.hex"), "w") as handle:
+            for addr in sorted(self.mem):
+                handle.write(f"{addr:X} {hexbeat(self.mem[addr])}\n")
+        with open(os.path.join(folder, "expect_mem.hex"), "w") as handle:
+            for addr in sorted(self.expect_mem):
+                handle.write(f"{addr:X} {hexbeat(self.expect_mem[addr])} FFFFFFFF\n")
+        with open(os.path.join(folder, "expect_cmpl.hex"), "w") as handle:
+            for entry in self.expect_cmpl:
+                if entry is None:
+                    handle.write(f"{hexbeat(bytes(32))} 00000000\n")
+                elif isinstance(entry, tuple):
+                    handle.write(f"{hexbeat(entry[0])} {entry[1]:08X}\n")
+                else:
+                    handle.write(f"{hexbeat(entry)}\n")
+
+
+# MALFORMED DESCRIPTORS
+# One per parse check, in sub-code order, each failing only its own check.
+MALFORMED = [
+    (1, dict(opcode=0)),
+    (2, dict(dtype=3)),
+    (3, dict(dtype=0, smode=1)),
+    (4, dict(hd=3)),
+    (5, dict(ps=3)),
+    (6, dict(group=9)),
+    (7, dict(group=4, tokens=2)),
+    (8, dict(kvheads=0)),
+    (9, dict(opcode=2, length=0)),
+    (10, dict(qpos=1)),
+    (11, dict(part_pages=1)),
+    (12, dict(q=Q_ADDR + 0x100)),
+    (13, dict(bt=BT_ADDR | 1 << 48)),
+    (14, dict(kvfirst=8, kvheads=1)),
+    (15, dict(smode=2, kvheads=8)),
+    (16, dict(rsvd_bit31=1)),
+]
+
+
+def case_reg_reset():
+    case = Case("reg_reset")
+    case.settings += ["seed 1", "timeout 20000"]
+    case.expect_reg(ID, RESET_VALUES[ID])
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET, 0x70F)
+    for offset, value in RESET_VALUES.items():
+        case.expect_reg(offset, value)
+    case.line("wait 4200")
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
+def case_reg_access():
+    case = Case("reg_access")
+    case.settings += ["seed 2", "timeout 40000"]
+    pattern = 0xA5C3_5A3C
+
+    # read-write registers keep their bits
+    for offset, (bits, checked) in READ_WRITE.items():
+        case.reg(offset, pattern)
+        case.expect_reg(offset, pattern & bits, checked)
+        case.reg(offset, ~pattern & FULL)
+        case.expect_reg(offset, ~pattern & bits, checked)
+        case.reg(offset, 0)
+        case.expect_reg(offset, 0)
+
+    # read-only registers ignore writes
+    for offset in READ_ONLY:
+        case.reg(offset, pattern)
+        if offset != STATUS:
+            case.expect_reg(offset, RESET_VALUES[offset])
+    # the quiet interval may still run
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70B)
+
+    # write-one-to-clear with no cause set stays zero
+    case.reg(IRQ_STATUS, 0xF)
+    case.expect_reg(IRQ_STATUS, 0)
+
+    # unmapped offsets read zero
+    for offset in (0x018, 0x01C, 0x034, 0x054, 0x08C, 0x094, 0x0AC, 0x0C8, 0x100, 0xFFC):
+        case.reg(offset, pattern)
+        case.expect_reg(offset, 0)
+
+    # control bits
+    case.reg(CTRL, 0x3)
+    case.expect_reg(CTRL, 0x3, 0x3)
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIESCED, 0x70B)
+    case.reg(CTRL, 0)
+    case.expect_reg(CTRL, 0, 0x3)
+
+    # idle-only registers refuse writes while enabled
+    case.reg(DRING_BASE_LO, DRING_BASE)
+    case.reg(CTRL, 1)
+    for offset in IDLE_ONLY:
+        case.reg(offset, pattern)
+        case.expect_reg(offset, DRING_BASE if offset == DRING_BASE_LO else 0)
+    case.reg(CTRL, 0)
+    case.reg(DRING_BASE_LO, pattern)
+    case.expect_reg(DRING_BASE_LO, pattern & READ_WRITE[DRING_BASE_LO][0])
+    return case
+
+
+def case_malformed_only():
+    case = Case("malformed_only")
+    case.settings += ["seed 3", "lat 200 400 200 400", "timeout 200000"]
+    case.setup(dring_log2=5, cring_log2=5)
+    for index, (subcode, fields) in enumerate(MALFORMED):
+        tag = 0x100 + subcode
+        case.slot(index, desc(tag=tag, **fields))
+        case.expect_cmpl.append(completion(tag, index, ERR_DESC_MALFORMED, subcode))
+    count = len(MALFORMED)
+    case.line(f"submit {count}")
+    case.line(f"wait_cmpl {count}")
+    case.expect_reg(DRING_TAIL, count, 0xFFFF)
+    case.expect_reg(CRING_PROD, count, 0xFFFF)
+    case.expect_reg(JOBS_DONE, count)
+    case.expect_reg(JOBS_FAILED, count)
+    case.expect_reg(OUTST_K, 0)
+    case.expect_reg(OUTST_V, 0)
+    case.expect_reg(OUTST_M, 0)
+    return case
+
+
+# Every job of these cases is either rejected at parse or a decode job of length 0,
+# whose rows write zeros, so no arithmetic enters the expected values.
+def mixed_ring(case, slots):
+    """Fill every slot: length-0 decode jobs in even slots, rejected jobs in odd ones."""
+    jobs = []
+    for slot in range(slots):
+        tag = 0x200 + slot
+        if slot % 2 == 0:
+            case.slot(slot, desc(tag=tag, out=OUT_ADDR + OUT_SPAN * slot, fence=(slot % 8 == 4)))
+            case.zero_output(slot)
+            jobs.append((tag, 0, 0))
+        else:
+            subcode, fields = MALFORMED[slot % len(MALFORMED)]
+            case.slot(slot, desc(tag=tag, **fields))
+            jobs.append((tag, ERR_DESC_MALFORMED, subcode))
+    return jobs
+
+
+def case_ring_wrap():
+    # Four descriptor slots and two completion slots: the rings wrap several times and
+    # the completion ring fills while jobs wait.
+    case = Case("ring_wrap")
+    case.settings += ["seed 4", "lat 100 200 100 200", "timeout 400000"]
+    case.setup(dring_log2=2, cring_log2=1)
+    jobs = mixed_ring(case, 4)
+    total = 0
+    for batch in range(5):
+        case.line("submit 4")
+        for _ in range(2):
+            if batch == 0 and total == 0:
+                case.line("wait 8000")
+                case.expect_reg(CRING_PROD, 2, 0xFFFF)
+                case.expect_reg(STATUS, 2 << 8, 0x701)
+            total += 2
+            case.line(f"wait_cmpl {total}")
+        for index in range(total - 4, total):
+            tag, code, subcode = jobs[index % 4]
+            case.expect_cmpl.append(completion(tag, index, code, subcode))
+    case.expect_reg(DRING_TAIL, total, 0xFFFF)
+    case.expect_reg(CRING_PROD, total, 0xFFFF)
+    case.expect_reg(JOBS_DONE, total)
+    case.expect_reg(JOBS_FAILED, total // 2)
+    return case
+
+
+def case_cmpl_order():
+    # Rejected jobs finish long before the length-0 jobs around them, and every eighth
+    # job is fenced: the entries must still follow descriptor order.
+    case = Case("cmpl_order")
+    case.settings += ["seed 5", "lat 200 400 200 400", "timeout 800000"]
+    case.setup(dring_log2=4, cring_log2=5)
+    jobs = mixed_ring(case, 16)
+    total = 48
+    case.line("submit 16")
+    head = 16
+    done = 0
+    while done < total:
+        done += 8
+        case.line(f"wait_cmpl {done}")
+        if head < total:
+            case.line("submit 8")
+            head += 8
+    for index in range(total):
+        tag, code, subcode = jobs[index % 16]
+        case.expect_cmpl.append(completion(tag, index, code, subcode))
+    case.expect_reg(JOBS_DONE, total)
+    case.expect_reg(JOBS_FAILED, total // 2)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
+def case_irq():
+    case = Case("irq")
+    case.settings += ["seed 6", "lat 100 200 100 200", "timeout 200000"]
+    case.setup(dring_log2=2, cring_log2=2, irq_enable=IRQ_CMPL | IRQ_JOB_ERR)
+    case.slot(0, desc(tag=0x300))
+    case.zero_output(0)
+    subcode, fields = MALFORMED[0]
+    case.slot(1, desc(tag=0x301, **fields))
+    case.slot(2, desc(tag=0x302, out=OUT_ADDR + OUT_SPAN * 2))
+    case.zero_output(2)
+    case.expect_cmpl += [
+        completion(0x300, 0),
+        completion(0x301, 1, ERR_DESC_MALFORMED, subcode),
+        completion(0x302, 2),
+    ]
+
+    # completion cause
+    case.line("submit 1")
+    case.line("wait_irq")
+    case.expect_reg(IRQ_STATUS, IRQ_CMPL, 0xF)
+    case.line("wait_cmpl 1")
+    case.reg(IRQ_STATUS, IRQ_CMPL)
+    case.expect_reg(IRQ_STATUS, 0, 0xF)
+
+    # error cause
+    case.line("submit 1")
+    case.line("wait_irq")
+    case.line("wait_cmpl 2")
+    case.expect_reg(IRQ_STATUS, IRQ_CMPL | IRQ_JOB_ERR, 0xF)
+    case.reg(IRQ_STATUS, IRQ_JOB_ERR)
+    case.expect_reg(IRQ_STATUS, IRQ_CMPL, 0xF)
+    case.reg(IRQ_STATUS, IRQ_CMPL)
+    case.expect_reg(IRQ_STATUS, 0, 0xF)
+
+    # a cause is recorded while its enable is clear
+    case.reg(IRQ_ENABLE, 0)
+    case.line("submit 1")
+    case.line("wait_cmpl 3")
+    case.expect_reg(IRQ_STATUS, IRQ_CMPL, 0xF)
+    case.reg(IRQ_ENABLE, IRQ_CMPL)
+    case.line("wait_irq")
+    case.reg(IRQ_STATUS, 0xF)
+    case.expect_reg(IRQ_STATUS, 0, 0xF)
+    case.expect_reg(JOBS_DONE, 3)
+    case.expect_reg(JOBS_FAILED, 1)
+    return case
+
+
+def case_quiesce():
+    # Reads are fast and writes slow, so a job whose descriptor has been read is still
+    # in flight a few hundred cycles later.
+    case = Case("quiesce")
+    case.settings += ["seed 7", "lat 100 200 1000 1500", "timeout 400000"]
+    case.setup(dring_log2=3, cring_log2=3, irq_enable=IRQ_IDLE)
+    jobs = mixed_ring(case, 8)
+    for index in range(8):
+        tag, code, subcode = jobs[index]
+        case.expect_cmpl.append(completion(tag, index, code, subcode))
+
+    case.line("submit 3")
+    case.line("wait_cmpl 3")
+    case.reg(CTRL, 0x3)
+    case.line("wait_irq")
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIESCED, 0x70F)
+    case.expect_reg(IRQ_STATUS, IRQ_IDLE, IRQ_IDLE)
+    case.reg(IRQ_STATUS, IRQ_IDLE)
+
+    # no fetch while quiesced
+    case.line("submit 3")
+    case.line("wait 3000")
+    case.expect_reg(DRING_TAIL, 3, 0xFFFF)
+    case.expect_reg(CRING_PROD, 3, 0xFFFF)
+    case.reg(CTRL, 0x1)
+    case.line("wait_cmpl 6")
+
+    # quiesce with jobs in flight, then reset
+    case.line("submit 2")
+    case.line("wait 600")
+    case.reg(CTRL, 0x3)
+    case.line("wait_cmpl 8")
+    case.line("wait_irq")
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIESCED, 0x70F)
+    case.expect_reg(OUTST_M, 0)
+    case.line("reset")
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET, 0x70F)
+    case.expect_reg(CTRL, 0)
+    case.expect_reg(DRING_TAIL, 0)
+    return case
+
+
+def case_reset_mid():
+    # Reset falls while descriptor, query and output traffic of the first jobs is in
+    # flight, before any completion can be acknowledged (that takes three memory
+    # round trips of at least 200 cycles after the quiet interval). The memory keeps
+    # answering, so stale responses arrive in the quiet interval.
+    case = Case("reset_mid")
+    case.settings += ["seed 8", "lat 200 400 200 400", "timeout 400000"]
+    for slot in range(4):
+        case.slot(slot, desc(tag=0x400 + slot, out=OUT_ADDR + OUT_SPAN * slot))
+        case.zero_output(slot)
+
+    case.setup(dring_log2=2, cring_log2=2)
+    case.line("submit 4")
+    case.line("wait 4350")
+    case.line("reset")
+
+    # first cycle after reset, then every register back at its reset value
+    case.expect_reg(ID, RESET_VALUES[ID])
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET, 0x70F)
+    for offset, value in RESET_VALUES.items():
+        case.expect_reg(offset, value)
+
+    # a second reset during the quiet interval
+    case.line("wait 1000")
+    case.line("reset")
+    case.reg(DRING_BASE_LO, DRING_BASE)
+    case.expect_reg(DRING_BASE_LO, DRING_BASE)
+
+    # the same jobs again after the quiet interval
+    case.setup(dring_log2=2, cring_log2=2)
+    case.line("submit 4")
+    case.line("wait_cmpl 4")
+    for slot in range(4):
+        case.expect_cmpl.append(completion(0x400 + slot, slot))
+    case.expect_reg(JOBS_DONE, 4)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
+def case_ring_errors():
+    # The descriptor read of slot 2 and the completion write of slot 1 are answered
+    # SLVERR. Both end only their own job, and the engine goes on.
+    case = Case("ring_errors")
+    slot2 = DRING_BASE + 2 * 64
+    slot1_entry = CRING_BASE + 32
+    case.settings += ["seed 9", "lat 100 200 100 200", "timeout 200000",
+                      f"err {slot2:X} {slot2 + 63:X} SLVERR R",
+                      f"err {slot1_entry:X} {slot1_entry + 31:X} SLVERR W"]
+    case.setup(dring_log2=2, cring_log2=2, irq_enable=IRQ_CWERR)
+    subcode, fields = MALFORMED[5]
+    case.slot(0, desc(tag=0x500))
+    case.zero_output(0)
+    case.slot(1, desc(tag=0x501, **fields))
+    case.slot(2, desc(tag=0x502, out=OUT_ADDR + OUT_SPAN * 2))
+    case.slot(3, desc(tag=0x503, out=OUT_ADDR + OUT_SPAN * 3))
+    case.zero_output(3)
+    case.expect_cmpl.append(completion(0x500, 0))
+    case.expect_nothing()
+    case.expect_cmpl.append(completion(0, 2, ERR_DESC_READ))
+    case.expect_cmpl.append(completion(0x503, 3))
+
+    case.line("submit 4")
+    case.line("wait_cmpl 4")
+    case.line("wait_irq")
+    case.expect_reg(IRQ_STATUS, IRQ_CWERR, IRQ_CWERR)
+    case.expect_reg(CWERR_INDEX, 1, 0xFFFF)
+    word0, word1 = struct.unpack("<2I", completion(0x501, 1, ERR_DESC_MALFORMED, subcode)[:8])
+    case.expect_reg(CWERR_WORD0, word0)
+    case.expect_reg(CWERR_WORD1, word1)
+    case.expect_reg(CWERR_COUNT, 1)
+    case.expect_reg(CRING_PROD, 4, 0xFFFF)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
+def case_ring_stop():
+    # A descriptor ring of size 0 and a clear ENABLE both stop fetches, and the jobs
+    # go on once the ring is sized or the engine enabled again.
+    case = Case("ring_stop")
+    case.settings += ["seed 10", "lat 100 200 100 200", "timeout 200000"]
+    case.setup(dring_log2=0, cring_log2=2)
+    jobs = mixed_ring(case, 4)
+    for index in range(4):
+        tag, code, subcode = jobs[index]
+        case.expect_cmpl.append(completion(tag, index, code, subcode))
+
+    case.line("submit 2")
+    case.line("wait 6000")
+    case.expect_reg(DRING_TAIL, 0, 0xFFFF)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(CTRL, 0)
+    case.reg(DRING_SIZE, 2)
+    case.expect_reg(DRING_SIZE, 2, 0xF)
+    case.reg(CTRL, 1)
+    case.line("wait_cmpl 2")
+
+    case.reg(CTRL, 0)
+    case.line("submit 2")
+    case.line("wait 3000")
+    case.expect_reg(DRING_TAIL, 2, 0xFFFF)
+    case.expect_reg(CRING_PROD, 2, 0xFFFF)
+    case.reg(CTRL, 1)
+    case.line("wait_cmpl 4")
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
+def case_drain():
+    # The K page of job 0 is answered only after 20,000 cycles (the test list holds the
+    # range). The watchdog aborts the job, the engine drains with the burst
+    # outstanding, and once it arrives the job completes with its code and job 1 runs.
+    case = Case("drain")
+    case.settings += ["seed 11", "lat 100 200 100 200", "timeout 200000"]
+    page = 5
+    case.put(BT_ADDR, struct.pack("<I", page))
+    case.slot(0, desc(tag=0x600, length=16))
+    case.slot(1, desc(tag=0x601, out=OUT_ADDR + OUT_SPAN))
+    case.zero_output(1)
+    case.setup(dring_log2=2, cring_log2=2, enable=False)
+    case.reg(WDOG_LIMIT, 3000)
+    case.reg(CTRL, 1)
+    abort = bytearray(completion(0x600, 0, ERR_WATCHDOG))
+    case.expect_cmpl.append((bytes(abort), 0xFFFFFFFB))
+    case.expect_cmpl.append(completion(0x601, 1))
+
+    case.line("submit 2")
+    case.line("wait 12000")
+    case.expect_reg(STATUS, 0x2, 0x3)
+    case.expect_reg(OUTST_K, 1)
+    case.expect_reg(CRING_PROD, 0, 0xFFFF)
+    case.line("wait_cmpl 2")
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.expect_reg(OUTST_K, 0)
+    case.expect_reg(JOBS_FAILED, 1)
+    return case
+
+
+def main():
+    for build in (case_reg_reset, case_reg_access, case_malformed_only, case_ring_wrap,
+                  case_cmpl_order, case_irq, case_quiesce, case_reset_mid, case_ring_errors,
+                  case_ring_stop, case_drain):
+        build().write()
+
+
+if __name__ == "__main__":
+    main()
