@@ -8,12 +8,14 @@ MACRO_MODELS := dv/models/fakeram7_64x256.v
 BUILD := build
 SEED ?= 1
 PYTHON ?= python3
+JOBS ?= $(shell nproc)
+ONLY ?=
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model synth synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit clean
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test-model test accuracy
 
 # LINT
 lint: lint-verilator lint-slang
@@ -31,7 +33,26 @@ elab:
 
 # TESTS
 test:
-	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" --build $(BUILD)/test
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
+	  --build $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
+
+# REFERENCE MODEL SELF-CHECKS
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+# ACCURACY
+# The model is bit-exact with the RTL, so its sweep against float64 NumPy and
+# the onnxruntime graph measures the engine's FP32 result and BF16 output.
+accuracy:
+	$(PYTHON) dv/model/accuracy.py
+
+# MUTANTS
+# Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
+# copy of the tree and run against the test that catches it.
+MUTANT_WAIVED ?=
+mutants:
+	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
+	  --build $(BUILD)/mutants --jobs $(JOBS) --waived $(MUTANT_WAIVED)
 
 # PROTOCOL MODEL (outside CI)
 model:

@@ -2,6 +2,7 @@
 """Draw, apply and run one-line RTL mutants (deliberate test bugs)."""
 
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import os
@@ -119,36 +120,91 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+# Tests tried, in order, when a row has no catching test yet.
+UNIT_TESTS = {
+    "cmd": ["reg_access", "malformed_only", "cmpl_order", "ring_wrap", "irq", "quiesce",
+            "reset_mid", "ring_errors", "decode_fp8"],
+    "seq": ["decode_heads", "prefill", "window", "partition", "decode_fp8", "random_mix"],
+    "bt": ["out_of_pool", "decode_fp8", "read_errors", "decode_heads", "dr4_late_bt_error"],
+    "kvf": ["kvf_layouts", "kvf_interleave", "kvf_abort", "kvf_errors", "kvf_scales",
+            "decode_fp8"],
+    "deq": ["decode_fp8", "decode_int8", "decode_bf16", "nonfinite", "dims"],
+    "score": ["decode_fp8", "decode_int8", "decode_bf16", "dims", "window", "score_steps"],
+    "wgt": ["wgt_unit", "wgt_model", "dr1_substream", "score_steps", "nonfinite"],
+    "out": ["decode_fp8", "dims", "nonfinite", "dr1_substream", "partition"],
+    "mrg": ["decode_fp8", "partition", "zero_length", "nonfinite", "read_errors",
+            "merge_group1"],
+}
+
+COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
+RUN_FAILURE = re.compile(r"^ERROR:|TB FAIL|\bFAIL\b|watchdog", re.M)
+
+
+def run_test(copy, test, args):
+    """Run one test in a mutant copy: 'killed', 'survived' or 'no build'."""
+    build = os.path.join(copy, "build", "test")
+    command = [sys.executable, "dv/run_tests.py", "--sim-cmd", args.sim_cmd,
+               "--sim-run-args", args.sim_run_args, "--build", build,
+               "--only", f"^{test}$", "--known", os.devnull]
+    if args.seed is not None:
+        command += ["--seed", str(args.seed)]
+    try:
+        status = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return "no kill (time-out)"
+    if "0 passed, 0 failed" in status.stdout:
+        return "no such test"
+    if status.returncode == 0:
+        return "survived"
+    logs = ""
+    log_folder = os.path.join(build, "logs")
+    for name in sorted(os.listdir(log_folder)) if os.path.isdir(log_folder) else []:
+        logs += open(os.path.join(log_folder, name), errors="replace").read()
+    if COMPILE_ERROR.search(logs):
+        return "no build"
+    return "killed" if RUN_FAILURE.search(logs) else "no kill (no failure found)"
+
+
+def run_row(row, args):
+    copy = os.path.abspath(os.path.join(args.build, row["id"]))
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = os.path.join(copy, row["file"])
+    lines = open(target).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(target, "w").write("\n".join(lines))
+    tests = [row["test"]] if row["test"] else UNIT_TESTS[row["unit"]]
+    outcome = "survived"
+    for test in tests:
+        outcome = run_test(copy, test, args)
+        if outcome == "killed":
+            row["test"] = test
+            break
+        if outcome == "no build":
+            break
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, outcome
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.only or row["id"] in args.only]
-    failures = 0
-    for row in selected:
-        if not row["test"]:
-            print(f"{row['id']} no test assigned")
-            failures += 1
-            continue
-        copy = os.path.join(args.build, row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(copy, row["file"])
-        lines = open(target).read().split("\n")
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print(f"{row['id']} line gone")
-            row["result"] = "line gone"
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        open(target, "w").write("\n".join(lines))
-        status = subprocess.run(["make", "-C", copy] + row["test"].split(),
-                                capture_output=True, text=True)
-        killed = status.returncode != 0
-        row["result"] = "killed" if killed else "survived"
-        failures += 0 if killed else 1
-        print(f"{row['id']} {row['result']}")
+    killed = failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(lambda r: run_row(r, args), selected):
+            row["result"] = outcome
+            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']}", flush=True)
+            if outcome == "killed":
+                killed += 1
+            elif outcome not in ("line gone", "no build") and row["id"] not in args.waived:
+                failures += 1
     if args.update:
         write_table(rows)
-    print(f"{len(selected) - failures} passed, {failures} failed")
+    print(f"{killed} passed, {failures} failed")
     return 1 if failures else 0
 
 
@@ -163,6 +219,12 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--update", action="store_true")
+    run_parser.add_argument("--sim-cmd", required=True)
+    run_parser.add_argument("--sim-run-args", default="")
+    run_parser.add_argument("--seed", type=int)
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--waived", nargs="*", default=[])
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

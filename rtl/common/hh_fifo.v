@@ -3,14 +3,14 @@ module hh_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4
 ) (
-    input              clk,
-    input              rst_n,
-    input              in_valid,
-    output             in_ready,
-    input  [WIDTH-1:0] in_data,
-    output             out_valid,
-    input              out_ready,
-    output [WIDTH-1:0] out_data,
+    input                        clk,
+    input                        rst_n,
+    input                        in_valid,
+    output                       in_ready,
+    input  [          WIDTH-1:0] in_data,
+    output                       out_valid,
+    input                        out_ready,
+    output [          WIDTH-1:0] out_data,
     output [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -47,7 +47,9 @@ module hh_fifo #(
       if (pop) begin
         rd_ptr_q <= (rd_ptr_q == LAST_PTR) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
       end
-      case ({push, pop})
+      case ({
+        push, pop
+      })
         2'b10:   count_q <= count_q + 1'b1;
         2'b01:   count_q <= count_q - 1'b1;
         default: count_q <= count_q;

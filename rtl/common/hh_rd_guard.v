@@ -28,7 +28,7 @@ module hh_rd_guard #(
     input               out_rlast
 );
 
-`include "hh_defs.vh"
+  `include "hh_defs.vh"
 
   // The mode comes from flops in hh_cmd, gated by the synchronized reset.
   wire live = (port_mode == PORT_LIVE);

@@ -33,7 +33,7 @@ module hh_wr_guard #(
     input  [         1:0] out_bresp
 );
 
-`include "hh_defs.vh"
+  `include "hh_defs.vh"
 
   wire live = (port_mode == PORT_LIVE);
   wire quiet = (port_mode == PORT_QUIET);

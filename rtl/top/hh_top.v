@@ -84,9 +84,9 @@ module hh_top #(
     axm_rlast
 );
 
-`include "hh_defs.vh"
-`include "hh_stream.vh"
-`include "hh_arith.vh"
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
+  `include "hh_arith.vh"
 
   input clk;
   input rst_n;
@@ -435,9 +435,9 @@ module hh_top #(
 
   // RESET SYNCHRONIZER
   hh_rst_sync u_rst_sync (
-      .clk       (clk),
-      .rst_in_n  (rst_n),
-      .rst_out_n (rst_n_sync)
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_n_sync)
   );
 
   // COMMAND AND REGISTERS
@@ -613,121 +613,121 @@ module hh_top #(
       .ID_W  (M_ID_W),
       .DATA_W(M_DATA_W)
   ) u_m_rd_guard (
-      .port_mode    (cmd_port_mode),
-      .in_arvalid   (mp_arvalid),
-      .in_arready   (mg_arready),
-      .in_araddr    (mp_araddr),
-      .in_arid      (mp_arid),
-      .in_arlen     (mp_arlen),
-      .in_rvalid    (mg_rvalid),
-      .in_rid       (mg_rid),
-      .in_rdata     (mg_rdata),
-      .in_rresp     (mg_rresp),
-      .in_rlast     (mg_rlast),
-      .in_rready    (1'b1),
-      .out_arvalid  (axm_arvalid),
-      .out_arready  (axm_arready),
-      .out_araddr   (axm_araddr),
-      .out_arid     (axm_arid),
-      .out_arlen    (axm_arlen),
-      .out_rvalid   (axm_rvalid),
-      .out_rready   (axm_rready),
-      .out_rid      (axm_rid),
-      .out_rdata    (axm_rdata),
-      .out_rresp    (axm_rresp),
-      .out_rlast    (axm_rlast)
+      .port_mode  (cmd_port_mode),
+      .in_arvalid (mp_arvalid),
+      .in_arready (mg_arready),
+      .in_araddr  (mp_araddr),
+      .in_arid    (mp_arid),
+      .in_arlen   (mp_arlen),
+      .in_rvalid  (mg_rvalid),
+      .in_rid     (mg_rid),
+      .in_rdata   (mg_rdata),
+      .in_rresp   (mg_rresp),
+      .in_rlast   (mg_rlast),
+      .in_rready  (1'b1),
+      .out_arvalid(axm_arvalid),
+      .out_arready(axm_arready),
+      .out_araddr (axm_araddr),
+      .out_arid   (axm_arid),
+      .out_arlen  (axm_arlen),
+      .out_rvalid (axm_rvalid),
+      .out_rready (axm_rready),
+      .out_rid    (axm_rid),
+      .out_rdata  (axm_rdata),
+      .out_rresp  (axm_rresp),
+      .out_rlast  (axm_rlast)
   );
 
   hh_wr_guard #(
       .ID_W  (M_ID_W),
       .DATA_W(M_DATA_W)
   ) u_m_wr_guard (
-      .port_mode    (cmd_port_mode),
-      .in_awvalid   (mp_awvalid),
-      .in_awready   (mg_awready),
-      .in_awaddr    (mp_awaddr),
-      .in_awid      (mp_awid),
-      .in_awlen     (mp_awlen),
-      .in_wvalid    (mp_wvalid),
-      .in_wready    (mg_wready),
-      .in_wdata     (mp_wdata),
-      .in_wstrb     (mp_wstrb),
-      .in_wlast     (mp_wlast),
-      .in_bvalid    (mg_bvalid),
-      .in_bid       (mg_bid),
-      .in_bresp     (mg_bresp),
-      .out_awvalid  (axm_awvalid),
-      .out_awready  (axm_awready),
-      .out_awaddr   (axm_awaddr),
-      .out_awid     (axm_awid),
-      .out_awlen    (axm_awlen),
-      .out_wvalid   (axm_wvalid),
-      .out_wready   (axm_wready),
-      .out_wdata    (axm_wdata),
-      .out_wstrb    (axm_wstrb),
-      .out_wlast    (axm_wlast),
-      .out_bvalid   (axm_bvalid),
-      .out_bready   (axm_bready),
-      .out_bid      (axm_bid),
-      .out_bresp    (axm_bresp)
+      .port_mode  (cmd_port_mode),
+      .in_awvalid (mp_awvalid),
+      .in_awready (mg_awready),
+      .in_awaddr  (mp_awaddr),
+      .in_awid    (mp_awid),
+      .in_awlen   (mp_awlen),
+      .in_wvalid  (mp_wvalid),
+      .in_wready  (mg_wready),
+      .in_wdata   (mp_wdata),
+      .in_wstrb   (mp_wstrb),
+      .in_wlast   (mp_wlast),
+      .in_bvalid  (mg_bvalid),
+      .in_bid     (mg_bid),
+      .in_bresp   (mg_bresp),
+      .out_awvalid(axm_awvalid),
+      .out_awready(axm_awready),
+      .out_awaddr (axm_awaddr),
+      .out_awid   (axm_awid),
+      .out_awlen  (axm_awlen),
+      .out_wvalid (axm_wvalid),
+      .out_wready (axm_wready),
+      .out_wdata  (axm_wdata),
+      .out_wstrb  (axm_wstrb),
+      .out_wlast  (axm_wlast),
+      .out_bvalid (axm_bvalid),
+      .out_bready (axm_bready),
+      .out_bid    (axm_bid),
+      .out_bresp  (axm_bresp)
   );
 
   hh_rd_guard #(
       .ID_W  (KV_ID_W),
       .DATA_W(KV_DATA_W)
   ) u_k_rd_guard (
-      .port_mode    (cmd_port_mode),
-      .in_arvalid   (kvf_k_arvalid),
-      .in_arready   (kg_arready),
-      .in_araddr    (kvf_k_araddr),
-      .in_arid      (kvf_k_arid),
-      .in_arlen     (kvf_k_arlen),
-      .in_rvalid    (kg_rvalid),
-      .in_rid       (kg_rid),
-      .in_rdata     (kg_rdata),
-      .in_rresp     (kg_rresp),
-      .in_rlast     (kg_rlast),
-      .in_rready    (kvf_k_rready),
-      .out_arvalid  (axk_arvalid),
-      .out_arready  (axk_arready),
-      .out_araddr   (axk_araddr),
-      .out_arid     (axk_arid),
-      .out_arlen    (axk_arlen),
-      .out_rvalid   (axk_rvalid),
-      .out_rready   (axk_rready),
-      .out_rid      (axk_rid),
-      .out_rdata    (axk_rdata),
-      .out_rresp    (axk_rresp),
-      .out_rlast    (axk_rlast)
+      .port_mode  (cmd_port_mode),
+      .in_arvalid (kvf_k_arvalid),
+      .in_arready (kg_arready),
+      .in_araddr  (kvf_k_araddr),
+      .in_arid    (kvf_k_arid),
+      .in_arlen   (kvf_k_arlen),
+      .in_rvalid  (kg_rvalid),
+      .in_rid     (kg_rid),
+      .in_rdata   (kg_rdata),
+      .in_rresp   (kg_rresp),
+      .in_rlast   (kg_rlast),
+      .in_rready  (kvf_k_rready),
+      .out_arvalid(axk_arvalid),
+      .out_arready(axk_arready),
+      .out_araddr (axk_araddr),
+      .out_arid   (axk_arid),
+      .out_arlen  (axk_arlen),
+      .out_rvalid (axk_rvalid),
+      .out_rready (axk_rready),
+      .out_rid    (axk_rid),
+      .out_rdata  (axk_rdata),
+      .out_rresp  (axk_rresp),
+      .out_rlast  (axk_rlast)
   );
 
   hh_rd_guard #(
       .ID_W  (KV_ID_W),
       .DATA_W(KV_DATA_W)
   ) u_v_rd_guard (
-      .port_mode    (cmd_port_mode),
-      .in_arvalid   (kvf_v_arvalid),
-      .in_arready   (vg_arready),
-      .in_araddr    (kvf_v_araddr),
-      .in_arid      (kvf_v_arid),
-      .in_arlen     (kvf_v_arlen),
-      .in_rvalid    (vg_rvalid),
-      .in_rid       (vg_rid),
-      .in_rdata     (vg_rdata),
-      .in_rresp     (vg_rresp),
-      .in_rlast     (vg_rlast),
-      .in_rready    (kvf_v_rready),
-      .out_arvalid  (axv_arvalid),
-      .out_arready  (axv_arready),
-      .out_araddr   (axv_araddr),
-      .out_arid     (axv_arid),
-      .out_arlen    (axv_arlen),
-      .out_rvalid   (axv_rvalid),
-      .out_rready   (axv_rready),
-      .out_rid      (axv_rid),
-      .out_rdata    (axv_rdata),
-      .out_rresp    (axv_rresp),
-      .out_rlast    (axv_rlast)
+      .port_mode  (cmd_port_mode),
+      .in_arvalid (kvf_v_arvalid),
+      .in_arready (vg_arready),
+      .in_araddr  (kvf_v_araddr),
+      .in_arid    (kvf_v_arid),
+      .in_arlen   (kvf_v_arlen),
+      .in_rvalid  (vg_rvalid),
+      .in_rid     (vg_rid),
+      .in_rdata   (vg_rdata),
+      .in_rresp   (vg_rresp),
+      .in_rlast   (vg_rlast),
+      .in_rready  (kvf_v_rready),
+      .out_arvalid(axv_arvalid),
+      .out_arready(axv_arready),
+      .out_araddr (axv_araddr),
+      .out_arid   (axv_arid),
+      .out_arlen  (axv_arlen),
+      .out_rvalid (axv_rvalid),
+      .out_rready (axv_rready),
+      .out_rid    (axv_rid),
+      .out_rdata  (axv_rdata),
+      .out_rresp  (axv_rresp),
+      .out_rlast  (axv_rlast)
   );
 
   // FIXED BURST ATTRIBUTES
