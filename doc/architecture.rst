@@ -189,6 +189,22 @@ the last beat of the pass. ``hh_mrg`` keeps a buffer slot per row, so a row is
 written as soon as its beats are in, and ``hh_out`` is released after 8 d / 32
 beats.
 
+Reorder buffers
+---------------
+
+Each K and V port keeps 512 beats (64 KB) in eight banks of four
+``fakeram7_64x256`` macros, one bank per beat address modulo eight. A burst
+reserves its beats before its AR, and a read and a write that meet on one bank
+give way to the read, with the write held in a small queue. RREADY drops only
+when that queue is full. ``hh_kvf`` paces its bursts at one beat per cycle on
+average (a 64-beat allowance), because a whole buffer issued at once only
+queues the returns in the memory and delays the oldest burst, which the gate
+waits for. It also hands a slot back to the planner as soon as its K beat is
+read, and a span of 16 slots up to 64 slots early once every beat of the span
+is resident, as the K/V read protocol note describes (Decisions it forced). A
+beat that returns into a slot that still holds unread data waits in the write
+queue.
+
 M port
 ------
 

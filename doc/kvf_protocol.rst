@@ -79,6 +79,15 @@ Decisions it forced
   that slot, or a skipped beat, therefore waits in the write queue until the
   old one has been read. The model leaves this out, and the port bench
   ``tb_kvf_port.sv`` and the ``short`` test cover it.
+- The planner may also take back a span of 16 slots up to 64 slots ahead of
+  the consumer, once every K and V beat of the span is resident. A beat that a
+  new burst returns into such a slot before the consumer has read it waits in
+  the write queue, as above, so nothing is overwritten. The hand-back is used
+  only inside the consumer's current pass, never with per-token scales, and
+  only while the last sampled latency of both ports is at least 128 cycles,
+  because a faster memory would otherwise find RREADY low. The model leaves
+  this out. ``hh_kvf_ahead_chk`` holds its pointers and counts in every test,
+  and the ``kvf_*`` unit tests run it against short and long latencies.
 
 Counterexamples and their tests
 -------------------------------

@@ -14,6 +14,7 @@ dv/checkers/hh_mport_chk.sv
 dv/checkers/hh_seq_chk.sv
 dv/checkers/hh_bt_chk.sv
 dv/checkers/hh_kvf_chk.sv
+dv/checkers/hh_kvf_ahead_chk.sv
 dv/checkers/hh_deq_chk.sv
 dv/checkers/hh_score_chk.sv
 dv/checkers/hh_out_chk.sv

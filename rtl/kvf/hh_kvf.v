@@ -80,6 +80,7 @@ module hh_kvf #(
   localparam BURST_FIFO_DEPTH = 4;
   localparam SRING_ADDR_W = 6;
   localparam ITEM_W = KIND_W + TAG_W + 2 * TOFF_W + ROB_ADDR_W + POS_W;
+  localparam ITEM_ROB_LSB = KIND_W + TAG_W + 2 * TOFF_W;
   localparam ITEM_FIFO_DEPTH = 64;
   localparam SREQ_W = TAG_W + 3 + SRING_ADDR_W + ADDR_W;
   localparam SREQ_FIFO_DEPTH = 4;
@@ -88,6 +89,7 @@ module hh_kvf #(
   localparam LOP_W = 3;
   localparam SBEAT_W = M_DATA_W;
   localparam CHUNK_W = DOT_WIDTH * 16;
+  localparam ROB_FREE_W = 5;
 
   input clk;
   input rst_n;
@@ -186,7 +188,7 @@ module hh_kvf #(
   wire sreq_push;
   wire sreq_room;
   wire [SREQ_W-1:0] sreq_in;
-  wire rob_free;
+  wire [ROB_FREE_W-1:0] rob_free;
   wire sring_free_k;
   wire sring_free_v;
 
@@ -511,6 +513,7 @@ module hh_kvf #(
   wire [FP32_W-1:0] cmd_kscale;
   wire [FP32_W-1:0] cmd_vscale;
   wire two_chunks;
+  wire token_scales;
   reg vline_busy;
 
   hh_kvf_gate #(
@@ -547,6 +550,7 @@ module hh_kvf #(
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
+      .token_scales (token_scales),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );
@@ -555,10 +559,35 @@ module hh_kvf #(
   assign k_rd_addr  = cmd_addr;
   assign k_rd_clear = cmd_clear;
 
-  // A slot is reserved again once K has read it. Its V beat is read V_DELAY
-  // cycles later, and a new V beat for the slot waits in the write queue
-  // until then.
-  assign rob_free   = cmd_clear;
+  // EARLY FREE
+  // A span of 16 slots whose K and V beats are all in is handed back to the
+  // planner as a whole, up to 64 slots before the gate reads it, and any other
+  // slot once K has read it. A beat returned for a slot whose previous beat is
+  // still unread waits in the write queue, as a new V beat does until the V
+  // read of the slot, V_DELAY cycles after K.
+  wire start_push = item_push && (item_in[KIND_W-1:0] == KIND_START);
+  wire start_pop = item_pop && (item[KIND_W-1:0] == KIND_START);
+
+  hh_kvf_ahead u_ahead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .resident_k  (k_resident),
+      .resident_v  (v_resident),
+      .rd_clear    (cmd_clear),
+      .start_push  (start_push),
+      .start_pop   (start_pop),
+      .start_slot  (item_in[ITEM_ROB_LSB+:ROB_ADDR_W]),
+      .token_scales(token_scales),
+      .k_ar_take   (kvf_k_arvalid && kg_arready),
+      .k_ar_id     (kvf_k_arid),
+      .k_r_take    (kg_rvalid && kvf_k_rready),
+      .k_r_id      (kg_rid),
+      .v_ar_take   (kvf_v_arvalid && vg_arready),
+      .v_ar_id     (kvf_v_arid),
+      .v_r_take    (vg_rvalid && kvf_v_rready),
+      .v_r_id      (vg_rid),
+      .rob_free    (rob_free)
+  );
 
   // K CHUNKS
   hh_kvf_lane #(

@@ -33,6 +33,7 @@ module hh_kvf_gate #(
     cmd_kscale,
     cmd_vscale,
     two_chunks,
+    token_scales,
     job_end_valid,
     job_end_tag
 );
@@ -103,6 +104,7 @@ module hh_kvf_gate #(
   output [FP32_W-1:0] cmd_kscale;
   output [FP32_W-1:0] cmd_vscale;
   output two_chunks;
+  output token_scales;
   output job_end_valid;
   output [TAG_W-1:0] job_end_tag;
 
@@ -147,7 +149,8 @@ module hh_kvf_gate #(
     endcase
   end
 
-  assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
+  assign two_chunks   = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
+  assign token_scales = token_scales_q;
 
   // GATE STATE
   reg [2:0] credit_q;
@@ -184,11 +187,13 @@ module hh_kvf_gate #(
 
   // DECISIONS
   wire idle = !key_busy_q;
+  // The release pulse opens the gate in its own cycle, one earlier than the wait flag.
+  wire released = !wait_release_q || out_release;
   // A pass may change the V delay, so it starts only with no V command in flight.
   wire start_go = idle && item_valid && (head_kind == KIND_START) && (credit_q != 3'd0)
-      && !wait_release_q && !vline_busy;
+      && released && !vline_busy;
   wire end_go = idle && item_valid && (head_kind == KIND_END);
-  wire job_end_go = idle && item_valid && (head_kind == KIND_JOB_END) && !wait_release_q
+  wire job_end_go = idle && item_valid && (head_kind == KIND_JOB_END) && released
       && !tag_busy[head_tag];
   wire key_go = idle && head_data && key_resident && scales_ready;
   wire marker_go = start_go || end_go || job_end_go;

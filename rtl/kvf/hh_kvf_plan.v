@@ -34,6 +34,7 @@ module hh_kvf_plan #(
   // ROB AND RECORD LAYOUTS
   localparam ROB_ADDR_W = 9;
   localparam ROB_CNT_W = ROB_ADDR_W + 1;
+  localparam ROB_FREE_W = 5;
   localparam BLEN_W = 5;
   localparam BEAT_IDX_W = 8;  // beat within a slice of up to 32 KB
   localparam B_TAG_LSB = 0;
@@ -59,6 +60,8 @@ module hh_kvf_plan #(
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
   localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W;
   localparam MODE_W = ITEM_MODE_W + PS_W + KVH_W;
+  localparam PACE_W = 7;
+  localparam [PACE_W-1:0] PACE_CAP = 7'd64;  // beats that may leave back to back
 
   input clk;
   input rst_n;
@@ -90,7 +93,7 @@ module hh_kvf_plan #(
   input sreq_room;
   output [SREQ_W-1:0] sreq;
 
-  input rob_free;
+  input [ROB_FREE_W-1:0] rob_free;  // slots handed back this cycle
   input sring_free_k;
   input sring_free_v;
 
@@ -365,6 +368,14 @@ module hh_kvf_plan #(
   wire sring_room = (({1'b0, sring_used_k_q} + {1'b0, scale_beats}) <= SRING_BEATS)
       && (({1'b0, sring_used_v_q} + {1'b0, scale_beats}) <= SRING_BEATS);
 
+  // ISSUE PACING
+  // Bursts are planned at no more than one beat per cycle on average, the rate
+  // at which a port can return them. A whole buffer issued at once, as after a
+  // drain, queues its returns at the memory in random order and delays the
+  // oldest burst, which the gate waits for.
+  reg [PACE_W-1:0] pace_q;
+  wire pace_room = {{(ROB_CNT_W - PACE_W) {1'b0}}, pace_q} >= burst_beats;
+
   // A page whose job is aborted before its first burst is dropped whole.
   wire s5_drop = s5_valid_q && s5_data && s5_first_q && abort_vec[tag_s5];
   wire s5_need_item = s5_valid_q && (!s5_data || s5_first_q) && !s5_drop;
@@ -374,7 +385,7 @@ module hh_kvf_plan #(
   wire s5_go = s5_valid_q && !s5_drop
       && (!s5_need_item || item_room)
       && (!s5_need_sreq || (sreq_room && sring_room))
-      && (!s5_burst || (burst_room && rob_room));
+      && (!s5_burst || (burst_room && rob_room && pace_room));
   wire s5_done = s5_drop || (s5_go && (!s5_data || burst_ends_page));
   assign advance = !s5_valid_q || s5_done;
 
@@ -430,18 +441,21 @@ module hh_kvf_plan #(
 
   // RESERVATIONS
   wire [  ROB_CNT_W-1:0] rob_add = kburst_push ? burst_beats : {ROB_CNT_W{1'b0}};
+  wire [     PACE_W-1:0] pace_next = pace_q - rob_add[PACE_W-1:0];
   wire [SRING_CNT_W-1:0] sring_add = sreq_push ? scale_beats : {SRING_CNT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_alloc_q    <= {ROB_ADDR_W{1'b0}};
       rob_used_q     <= {ROB_CNT_W{1'b0}};
+      pace_q         <= PACE_CAP;
       sring_alloc_q  <= {SRING_ADDR_W{1'b0}};
       sring_used_k_q <= {SRING_CNT_W{1'b0}};
       sring_used_v_q <= {SRING_CNT_W{1'b0}};
     end else begin
       rob_alloc_q <= rob_alloc_q + rob_add[ROB_ADDR_W-1:0];
-      rob_used_q <= rob_used_q + rob_add - {{(ROB_CNT_W - 1) {1'b0}}, rob_free};
+      rob_used_q <= rob_used_q + rob_add - {{(ROB_CNT_W - ROB_FREE_W) {1'b0}}, rob_free};
+      pace_q <= (pace_next == PACE_CAP) ? PACE_CAP : pace_next + 1'b1;
       sring_alloc_q <= sring_alloc_q + sring_add[SRING_ADDR_W-1:0];
       sring_used_k_q <= sring_used_k_q + sring_add - {{(SRING_CNT_W - 1) {1'b0}}, sring_free_k};
       sring_used_v_q <= sring_used_v_q + sring_add - {{(SRING_CNT_W - 1) {1'b0}}, sring_free_v};

@@ -4,4 +4,5 @@
 -f rtl/kvf/kvf.f
 dv/models/fakeram7_64x256.v
 dv/checkers/hh_kvf_chk.sv
+dv/checkers/hh_kvf_ahead_chk.sv
 dv/unit/kvf/tb_kvf.sv
