@@ -49,7 +49,7 @@ def candidate_lines(path):
                                              "localparam", "parameter", "module",
                                              "end", "begin", "case", "default")):
                 continue
-            if not any(old in code for old, _ in OPERATORS):
+            if mutate(text.rstrip("\n")) is None:
                 continue
             lines.append((number, text.rstrip("\n")))
     return lines
