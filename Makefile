@@ -15,7 +15,7 @@ ONLY ?=
 
 all: ci
 
-ci: lint elab test-model test accuracy
+ci: lint elab test-model test accuracy coverage formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -76,3 +76,5 @@ synth:
 	$(SYNTH_CMD) --top hh_top $(SYNTH_FLAGS) --sdc syn/hh_top.sdc \
 	  -f $(RTL_F) -o $(BUILD)/synth/hh_top/netlist.v --stat $(BUILD)/synth/hh_top/cells.txt \
 	  2>&1 | tee $(BUILD)/synth/hh_top/synth.log
+
+include Makefile.cov

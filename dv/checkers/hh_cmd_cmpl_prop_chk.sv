@@ -1,0 +1,100 @@
+// Simulation form of the hh_cmd_cmpl proof: one completion per job, in order, into a released slot.
+module hh_cmd_cmpl_prop_chk (
+    clk,
+    rst_n,
+    regs_cring_base,
+    regs_cring_size,
+    regs_cring_cons,
+    jobs_busy,
+    jobs_done,
+    jobs_index,
+    cmd_m_awvalid,
+    mp_cmd_awready,
+    cmd_m_awaddr,
+    cmd_m_awlen,
+    cmd_m_wvalid,
+    mp_cmd_wready,
+    cmd_m_wdata,
+    cmd_m_wlast,
+    mp_cmd_bvalid,
+    cmpl_prod,
+    cmpl_retire
+);
+
+  `include "hh_defs.vh"
+  `include "hh_desc.vh"
+  `include "hh_regs.vh"
+
+  localparam SLOT_SHIFT = 5;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [ADDR_W-1:0] regs_cring_base;
+  input logic [3:0] regs_cring_size;
+  input logic [RING_IDX_W-1:0] regs_cring_cons;
+  input logic [NUM_TAGS-1:0] jobs_busy;
+  input logic [NUM_TAGS-1:0] jobs_done;
+  input logic [NUM_TAGS*RING_IDX_W-1:0] jobs_index;
+  input logic cmd_m_awvalid;
+  input logic mp_cmd_awready;
+  input logic [ADDR_W-1:0] cmd_m_awaddr;
+  input logic [AXI_LEN_W-1:0] cmd_m_awlen;
+  input logic cmd_m_wvalid;
+  input logic mp_cmd_wready;
+  input logic [M_DATA_W-1:0] cmd_m_wdata;
+  input logic cmd_m_wlast;
+  input logic mp_cmd_bvalid;
+  input logic [RING_IDX_W-1:0] cmpl_prod;
+  input logic cmpl_retire;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // COUNTS SINCE RESET
+  logic [RING_IDX_W-1:0] aw_count_q;
+  logic [RING_IDX_W-1:0] w_count_q;
+  logic [RING_IDX_W-1:0] b_count_q;
+
+  wire aw_take = cmd_m_awvalid && mp_cmd_awready;
+  wire w_take = cmd_m_wvalid && mp_cmd_wready;
+  wire [TAG_W-1:0] w_tag = w_count_q[TAG_W-1:0];
+  wire [RING_IDX_W-1:0] slot_mask = ~({RING_IDX_W{1'b1}} << regs_cring_size);
+  wire [RING_IDX_W-1:0] entries = RING_IDX_W'(1) << regs_cring_size;
+  wire [ADDR_W-1:0] slot_addr = regs_cring_base + (ADDR_W'(aw_count_q & slot_mask) << SLOT_SHIFT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_count_q <= '0;
+      w_count_q  <= '0;
+      b_count_q  <= '0;
+    end else begin
+      if (aw_take) aw_count_q <= aw_count_q + 1'b1;
+      if (w_take) w_count_q <= w_count_q + 1'b1;
+      if (mp_cmd_bvalid) b_count_q <= b_count_q + 1'b1;
+    end
+  end
+
+  // ORDER AND UNIQUENESS
+  a_entry_names_next_job :
+  assert property (w_take |-> cmd_m_wdata[C_DINDEX_LSB+:C_DINDEX_W] == w_count_q && cmd_m_wlast);
+  a_entry_job_finished :
+  assert property (w_take |-> jobs_busy[w_tag] && jobs_done[w_tag] &&
+                   jobs_index[w_tag*RING_IDX_W+:RING_IDX_W] == w_count_q);
+
+  // SLOTS
+  a_entry_slot :
+  assert property (aw_take |-> cmd_m_awaddr == slot_addr && cmd_m_awlen == '0);
+  a_slot_released :
+  assert property (aw_take |-> RING_IDX_W'(aw_count_q - regs_cring_cons) < entries);
+
+  // PRODUCER INDEX
+  a_prod_counts_answers :
+  assert property (cmpl_prod == b_count_q && cmpl_retire == mp_cmd_bvalid);
+  a_in_flight :
+  assert property (RING_IDX_W'(w_count_q - b_count_q) <= NUM_TAGS &&
+                   RING_IDX_W'(aw_count_q - b_count_q) <= NUM_TAGS);
+
+endmodule
+
+bind hh_cmd_cmpl hh_cmd_cmpl_prop_chk u_prop_chk (.*);

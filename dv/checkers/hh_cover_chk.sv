@@ -1,0 +1,322 @@
+// Cover points of the test plan: job shapes, arithmetic corners, faults and ring states.
+module hh_cover_chk #(
+    parameter NUM_ROWS = 8
+) (
+    clk,
+    rst_n,
+    cmd_job_valid,
+    seq_job_ready,
+    cmd_job,
+    seq_wgt_rec_valid,
+    wgt_rec_pop,
+    seq_wgt_rec,
+    score_valid,
+    score_kind,
+    score_attend,
+    score_knonfinite,
+    bt_fault_valid,
+    bt_fault_code,
+    kvf_outst_k,
+    kvf_outst_v,
+    cmd_m_wvalid,
+    mp_cmd_wready,
+    cmd_m_wdata,
+    cmpl_ring_on,
+    cmpl_issue_ready,
+    cmpl_issue_room,
+    row_key,
+    row_merge,
+    row_empty,
+    row_hold,
+    row_attend,
+    row_diff,
+    row_above,
+    row_tail,
+    row_drop
+);
+
+  `include "hh_defs.vh"
+  `include "hh_arith.vh"
+  `include "hh_desc.vh"
+  `include "hh_stream.vh"
+
+  localparam [X_W-1:0] X_SAT_HIGH = 34'h0_8000_0000;
+  localparam [X_W-1:0] X_SAT_LOW = 34'h3_8000_0000;
+
+  input logic clk;
+  input logic rst_n;
+  input logic cmd_job_valid;
+  input logic seq_job_ready;
+  input logic [JOB_W-1:0] cmd_job;
+  input logic seq_wgt_rec_valid;
+  input logic wgt_rec_pop;
+  input logic [REC_W-1:0] seq_wgt_rec;
+  input logic score_valid;
+  input logic [KIND_W-1:0] score_kind;
+  input logic [NUM_ROWS-1:0] score_attend;
+  input logic score_knonfinite;
+  input logic bt_fault_valid;
+  input logic [CODE_W-1:0] bt_fault_code;
+  input logic [5:0] kvf_outst_k;
+  input logic [5:0] kvf_outst_v;
+  input logic cmd_m_wvalid;
+  input logic mp_cmd_wready;
+  input logic [M_DATA_W-1:0] cmd_m_wdata;
+  input logic cmpl_ring_on;
+  input logic cmpl_issue_ready;
+  input logic cmpl_issue_room;
+  input logic row_key;  // row 0 of the weight unit, key stage
+  input logic row_merge;
+  input logic row_empty;
+  input logic row_hold;
+  input logic row_attend;
+  input logic [X_W-1:0] row_diff;
+  input logic row_above;
+  input logic row_tail;
+  input logic row_drop;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ACCEPTED JOBS
+  wire job_take = cmd_job_valid && seq_job_ready && !cmd_job[J_REJECT_BIT];
+  wire [TAG_W-1:0] job_tag = cmd_job[J_TAG_LSB+:TAG_W];
+  wire [JOB_TYPE_W-1:0] job_type = cmd_job[J_TYPE_LSB+:JOB_TYPE_W];
+  wire [DTYPE_W-1:0] job_dtype = cmd_job[J_DTYPE_LSB+:DTYPE_W];
+  wire [SMODE_W-1:0] job_smode = cmd_job[J_SMODE_LSB+:SMODE_W];
+  wire [HD_W-1:0] job_hd = cmd_job[J_HD_LSB+:HD_W];
+  wire [PS_W-1:0] job_ps = cmd_job[J_PS_LSB+:PS_W];
+  wire [POS_W-1:0] job_len = cmd_job[J_LEN_LSB+:POS_W];
+  wire [POS_W-1:0] job_window = cmd_job[J_WINDOW_LSB+:POS_W];
+  wire job_keys = job_take && (job_type != JOB_MERGE);
+  wire job_two_subs = (job_hd == HD_256);
+
+  c_job_decode :
+  cover property (job_take && job_type == JOB_DECODE);
+  c_job_prefill :
+  cover property (job_take && job_type == JOB_PREFILL);
+  c_job_partition :
+  cover property (job_take && job_type == JOB_PARTITION);
+  c_job_merge :
+  cover property (job_take && job_type == JOB_MERGE);
+
+  c_head_dim_64 :
+  cover property (job_take && job_hd == HD_64);
+  c_head_dim_128 :
+  cover property (job_take && job_hd == HD_128);
+  c_head_dim_256 :
+  cover property (job_take && job_hd == HD_256);
+
+  c_dtype_bf16 :
+  cover property (job_keys && job_dtype == DTYPE_BF16);
+  c_dtype_fp8 :
+  cover property (job_keys && job_dtype == DTYPE_FP8);
+  c_dtype_int8 :
+  cover property (job_keys && job_dtype == DTYPE_INT8);
+
+  c_page_16 :
+  cover property (job_keys && job_ps == PS_16);
+  c_page_32 :
+  cover property (job_keys && job_ps == PS_32);
+  c_page_64 :
+  cover property (job_keys && job_ps == PS_64);
+
+  c_scale_none :
+  cover property (job_keys && job_smode == SMODE_NONE);
+  c_scale_head :
+  cover property (job_keys && job_smode == SMODE_HEAD);
+  c_scale_token :
+  cover property (job_keys && job_smode == SMODE_TOKEN);
+
+  // LENGTHS AGAINST SUBSTREAM COUNT
+  // Four substreams below d = 256, two at d = 256.
+  c_length_1_four_subs :
+  cover property (job_keys && job_len == 24'd1 && !job_two_subs);
+  c_length_1_two_subs :
+  cover property (job_keys && job_len == 24'd1 && job_two_subs);
+  c_length_3_four_subs :
+  cover property (job_keys && job_len == 24'd3 && !job_two_subs);
+  c_length_3_two_subs :
+  cover property (job_keys && job_len == 24'd3 && job_two_subs);
+  c_length_17_four_subs :
+  cover property (job_keys && job_len == 24'd17 && !job_two_subs);
+  c_length_17_two_subs :
+  cover property (job_keys && job_len == 24'd17 && job_two_subs);
+  c_length_17_page_16 :
+  cover property (job_keys && job_len == 24'd17 && job_ps == PS_16);
+
+  // SLIDING WINDOW
+  // Window and length are kept per tag, because passes arrive long after the job.
+  logic [NUM_TAGS-1:0] windowed_q;
+  logic [NUM_TAGS-1:0] has_keys_q;
+  logic [PS_W-1:0] page_size_q[NUM_TAGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      windowed_q <= '0;
+      has_keys_q <= '0;
+      for (int t = 0; t < NUM_TAGS; t++) page_size_q[t] <= PS_16;
+    end else if (job_take) begin
+      windowed_q[job_tag]  <= (job_window != '0) && (job_type != JOB_MERGE);
+      has_keys_q[job_tag]  <= (job_len != '0);
+      page_size_q[job_tag] <= job_ps;
+    end
+  end
+
+  wire rec_take = seq_wgt_rec_valid && wgt_rec_pop;
+  wire [TAG_W-1:0] rec_tag = seq_wgt_rec[R_TAG_LSB+:TAG_W];
+  wire [POS_W-1:0] rec_kfirst = seq_wgt_rec[R_KFIRST_LSB+:POS_W];
+  wire rec_windowed = rec_take && windowed_q[rec_tag] && has_keys_q[rec_tag];
+  wire [POS_W-1:0] rec_page_keys = POS_W'(16) << page_size_q[rec_tag];
+
+  c_window_masks_rows :
+  cover property (rec_windowed && seq_wgt_rec[R_EMPTY_BIT]);
+  c_window_skips_page :
+  cover property (rec_windowed && !seq_wgt_rec[R_EMPTY_BIT] && rec_kfirst >= rec_page_keys);
+
+  // NON-FINITE KEY OVER A QUERY GROUP
+  c_nonfinite_key_group :
+  cover property (score_valid && score_kind == KIND_DATA && score_knonfinite && (&score_attend));
+
+  // KEY OPERATIONS OF THE WEIGHT UNIT
+  wire key_live = row_key && !row_merge && !row_hold && !row_empty;
+
+  c_op_take :
+  cover property (key_live && row_above);
+  c_op_tail :
+  cover property (key_live && row_tail && !row_drop);
+  c_op_drop :
+  cover property (key_live && row_drop);
+  c_op_masked :
+  cover property (row_key && !row_merge && !row_attend);
+
+  // SCORE STEPS PAST BOTH LIMITS
+  // The previous key's clipped difference is kept to pair consecutive keys.
+  logic prev_high_q;
+  logic prev_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_high_q <= 1'b0;
+      prev_low_q  <= 1'b0;
+    end else if (row_key && !row_merge) begin
+      prev_high_q <= key_live && (row_diff == X_SAT_HIGH);
+      prev_low_q  <= key_live && (row_diff == X_SAT_LOW);
+    end
+  end
+
+  c_score_step_high_low :
+  cover property (key_live && prev_high_q && row_diff == X_SAT_LOW);
+  c_score_step_low_high :
+  cover property (key_live && prev_low_q && row_diff == X_SAT_HIGH);
+
+  // OUT OF POOL WITH THE K OR V PORT FULL
+  c_out_of_pool_32_outstanding :
+  cover property (bt_fault_valid && bt_fault_code == ERR_BT_OUT_OF_POOL &&
+                  (kvf_outst_k == 6'd32 || kvf_outst_v == 6'd32));
+
+  // COMPLETION RING FULL
+  c_completion_ring_full :
+  cover property (cmpl_ring_on && cmpl_issue_ready && !cmpl_issue_room);
+
+  // COMPLETION CODES
+  wire cmpl_write = cmd_m_wvalid && mp_cmd_wready;
+  wire [CODE_W-1:0] cmpl_code = cmd_m_wdata[C_CODE_LSB+:CODE_W];
+  wire [SUBCODE_W-1:0] cmpl_subcode = cmd_m_wdata[C_SUBCODE_LSB+:SUBCODE_W];
+  wire cmpl_malformed = cmpl_write && (cmpl_code == ERR_DESC_MALFORMED);
+
+  c_code_none :
+  cover property (cmpl_write && cmpl_code == ERR_NONE);
+  c_code_desc_malformed :
+  cover property (cmpl_write && cmpl_code == ERR_DESC_MALFORMED);
+  c_code_desc_read :
+  cover property (cmpl_write && cmpl_code == ERR_DESC_READ);
+  c_code_bt_out_of_pool :
+  cover property (cmpl_write && cmpl_code == ERR_BT_OUT_OF_POOL);
+  c_code_bt_read :
+  cover property (cmpl_write && cmpl_code == ERR_BT_READ);
+  c_code_k_read :
+  cover property (cmpl_write && cmpl_code == ERR_K_READ);
+  c_code_v_read :
+  cover property (cmpl_write && cmpl_code == ERR_V_READ);
+  c_code_q_read :
+  cover property (cmpl_write && cmpl_code == ERR_Q_READ);
+  c_code_ps_read :
+  cover property (cmpl_write && cmpl_code == ERR_PS_READ);
+  c_code_out_write :
+  cover property (cmpl_write && cmpl_code == ERR_OUT_WRITE);
+  c_code_watchdog :
+  cover property (cmpl_write && cmpl_code == ERR_WATCHDOG);
+
+  // MALFORMED-DESCRIPTOR SUB-CODES
+  c_subcode_opcode :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_OPCODE);
+  c_subcode_dtype :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_DTYPE);
+  c_subcode_scale_mode :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_SCALE_MODE);
+  c_subcode_head_dim :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_HEAD_DIM);
+  c_subcode_page_size :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_PAGE_SIZE);
+  c_subcode_group :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_GROUP);
+  c_subcode_tokens :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TOKENS);
+  c_subcode_kv_heads :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_KV_HEADS);
+  c_subcode_length :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_LENGTH);
+  c_subcode_position :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_POSITION);
+  c_subcode_partition :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_PARTITION);
+  c_subcode_align :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_ALIGN);
+  c_subcode_addr_range :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_ADDR_RANGE);
+  c_subcode_slice_stride :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_SLICE_STRIDE);
+  c_subcode_scale_stride :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_SCALE_STRIDE);
+  c_subcode_reserved :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_RESERVED);
+
+endmodule
+
+bind hh_top hh_cover_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_cover_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_job_valid(cmd_job_valid),
+    .seq_job_ready(seq_job_ready),
+    .cmd_job(cmd_job),
+    .seq_wgt_rec_valid(seq_wgt_rec_valid),
+    .wgt_rec_pop(wgt_rec_pop),
+    .seq_wgt_rec(seq_wgt_rec),
+    .score_valid(score_valid),
+    .score_kind(score_kind),
+    .score_attend(score_attend),
+    .score_knonfinite(score_knonfinite),
+    .bt_fault_valid(bt_fault_valid),
+    .bt_fault_code(bt_fault_code),
+    .kvf_outst_k(kvf_outst_k),
+    .kvf_outst_v(kvf_outst_v),
+    .cmd_m_wvalid(cmd_m_wvalid),
+    .mp_cmd_wready(mp_cmd_wready),
+    .cmd_m_wdata(cmd_m_wdata),
+    .cmpl_ring_on(u_cmd.u_cmpl.ring_on),
+    .cmpl_issue_ready(u_cmd.u_cmpl.issue_ready),
+    .cmpl_issue_room(u_cmd.u_cmpl.issue_room),
+    .row_key(u_wgt.g_row[0].u_row.key_s4),
+    .row_merge(u_wgt.g_row[0].u_row.merge_s4),
+    .row_empty(u_wgt.g_row[0].u_row.a_empty_s4),
+    .row_hold(u_wgt.g_row[0].u_row.hold_now),
+    .row_attend(u_wgt.g_row[0].u_row.attend_s4),
+    .row_diff(u_wgt.g_row[0].u_row.diff_fix_s4),
+    .row_above(u_wgt.g_row[0].u_row.x_above),
+    .row_tail(u_wgt.g_row[0].u_row.x_tail),
+    .row_drop(u_wgt.g_row[0].u_row.x_drop)
+);

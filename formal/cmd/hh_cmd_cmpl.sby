@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . hh_cmd_cmpl.v hh_cmd_cmpl_prove.sv --top hh_cmd_cmpl_prove
+prep -top hh_cmd_cmpl_prove
+async2sync
+
+[files]
+../../rtl/include/hh_defs.vh
+../../rtl/include/hh_desc.vh
+../../rtl/include/hh_regs.vh
+../../rtl/cmd/hh_cmd_cmpl.v
+hh_cmd_cmpl_prove.sv

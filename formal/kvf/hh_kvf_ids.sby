@@ -1,0 +1,25 @@
+[tasks]
+ids
+count
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+ids: read_slang -DPROVE_IDS -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
+count: read_slang -DPROVE_COUNT -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
+prep -top hh_kvf_ids_prove
+flatten
+cutpoint t:$mem_v2
+cutpoint w:dut.rready w:dut.skip_step
+async2sync
+
+[files]
+../../rtl/include/hh_defs.vh
+../../dv/models/fakeram7_64x256.v
+../../rtl/common/hh_ram_sp.v
+../../rtl/kvf/hh_kvf_port.v
+hh_kvf_ids_prove.sv

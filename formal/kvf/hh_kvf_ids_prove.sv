@@ -1,0 +1,106 @@
+// Proof harness of the read-ID free list of hh_kvf_port: no ID is held twice.
+module hh_kvf_ids_prove (
+    input        clk,
+    input        rst_n,
+    input [47:0] pool_base,
+    input [ 3:0] abort_vec,
+    input        burst_valid,
+    input [63:0] burst,
+    input        arready,
+    input        rvalid,
+    input [ 4:0] rid,
+    input [ 1:0] rresp,
+    input        rlast,
+    input        rd_en,
+    input [ 8:0] rd_addr,
+    input        rd_clear
+);
+
+  localparam KV_IDS = 32;
+
+  wire burst_pop;
+  wire arvalid;
+  wire [47:0] araddr;
+  wire [4:0] arid;
+  wire [7:0] arlen;
+  wire rready;
+  wire [1023:0] rd_data;
+  wire [511:0] resident;
+  wire err_valid;
+  wire [1:0] err_tag;
+  wire [23:0] outst_tag;
+  wire [5:0] outst;
+
+  // Read data never reaches an ID, so it is left free.
+  hh_kvf_port dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pool_base  (pool_base),
+      .abort_vec  (abort_vec),
+      .burst_valid(burst_valid),
+      .burst_pop  (burst_pop),
+      .burst      (burst),
+      .arvalid    (arvalid),
+      .arready    (arready),
+      .araddr     (araddr),
+      .arid       (arid),
+      .arlen      (arlen),
+      .rvalid     (rvalid),
+      .rready     (rready),
+      .rid        (rid),
+      .rdata      (1024'd0),
+      .rresp      (rresp),
+      .rlast      (rlast),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rd_clear   (rd_clear),
+      .rd_data    (rd_data),
+      .resident   (resident),
+      .err_valid  (err_valid),
+      .err_tag    (err_tag),
+      .outst_tag  (outst_tag),
+      .outst      (outst)
+  );
+
+  // IDS HELD ON THE BUS
+  // An ID is held from its AR handshake until the beat with RLAST is taken.
+  reg started_q;
+  reg [KV_IDS-1:0] held_q;
+  reg [5:0] held_count_q;  // AR handshakes less RLAST beats
+
+  wire ar_take = arvalid && arready;
+  wire r_take = rvalid && rready;
+
+  initial started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+    if (!rst_n) begin
+      held_q       <= {KV_IDS{1'b0}};
+      held_count_q <= 6'd0;
+    end else begin
+      held_count_q <= held_count_q + (ar_take ? 6'd1 : 6'd0) - ((r_take && rlast) ? 6'd1 : 6'd0);
+      if (r_take && rlast) held_q[rid] <= 1'b0;
+      if (ar_take) held_q[arid] <= 1'b1;
+    end
+  end
+
+  // PROPERTIES
+  always @(posedge clk) begin
+    assume (rst_n == started_q);
+    if (started_q && rst_n) begin
+      // the interconnect answers only IDs that are held
+      if (rvalid) assume (held_q[rid]);
+`ifdef PROVE_IDS
+      // an ID is presented only when free
+      if (arvalid) assert (!held_q[arid] || (r_take && rlast && rid == arid));
+      if (ar_take) assert (!held_q[arid]);
+`endif
+`ifdef PROVE_COUNT
+      // the outstanding count is the number of bursts open on the bus
+      assert (outst == held_count_q);
+`endif
+    end
+  end
+
+endmodule

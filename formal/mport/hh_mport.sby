@@ -1,0 +1,26 @@
+[tasks]
+route
+ar
+w
+
+[options]
+mode prove
+route: depth 8
+ar: depth 16
+w: depth 16
+
+[engines]
+abc pdr
+
+[script]
+route: read_slang -DPROVE_ROUTE -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+ar: read_slang -DPROVE_AR -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+w: read_slang -DPROVE_W -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+prep -top hh_mport_prove
+async2sync
+
+[files]
+../../rtl/include/hh_defs.vh
+../../rtl/common/hh_fifo.v
+../../rtl/common/hh_mport.v
+hh_mport_prove.sv
