@@ -648,6 +648,18 @@ def scenario_read_errors(seed):
     return case
 
 
+def scenario_write_errors(seed):
+    """Output write errors on five jobs in a row, so that a tag faults again after reuse."""
+    case = CaseBuilder(seed)
+    for _ in range(5):
+        seq = case.add_sequence(48, 16, FP8, 128, heads=1)
+        desc = case.submit(case.job(seq, group=4))
+        case.fault(desc.out_addr + 256, desc.out_addr + 511, "SLVERR", "W")
+    seq = case.add_sequence(48, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=4))
+    return case
+
+
 def scenario_nonfinite(seed):
     case = CaseBuilder(seed)
     d = 128
@@ -897,6 +909,7 @@ SCENARIOS = {
     "out_of_pool": (scenario_out_of_pool, 25),
     "read_errors": (scenario_read_errors, 26),
     "nonfinite": (scenario_nonfinite, 27),
+    "write_errors": (scenario_write_errors, 43),
     "watchdog": (scenario_watchdog, 28),
     "random_mix": (scenario_random_mix, 31),
     "random_faults": (scenario_random_faults, 38),

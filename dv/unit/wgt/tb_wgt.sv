@@ -215,6 +215,16 @@ module tb;
     in_cycle.push_back(cycle);
   endtask
 
+  // CYCLE WATCHDOG
+  // A hung pass ends the run as a failure instead of running on.
+  localparam int WATCHDOG_CYCLES = 500000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("FAIL: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
   initial begin
     string vec_dir;
     string line;
