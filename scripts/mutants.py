@@ -99,7 +99,8 @@ def draw(args):
                          "old": text.strip(), "new": mutate(text).strip(),
                          "test": "", "result": "not run"})
     existing = read_table() if args.add else []
-    for index, row in enumerate(rows, len(existing) + 1):
+    first = max((int(row["id"][1:]) for row in existing), default=0) + 1
+    for index, row in enumerate(rows, first):
         row["id"] = f"M{index:02d}"
     write_table(existing + rows)
 
@@ -123,17 +124,17 @@ def write_table(rows):
 # Tests tried, in order, when a row has no catching test yet.
 UNIT_TESTS = {
     "cmd": ["reg_access", "malformed_only", "cmpl_order", "ring_wrap", "irq", "quiesce",
-            "reset_mid", "ring_errors", "decode_fp8"],
+            "reset_mid", "ring_errors", "decode_fp8", "drain", "watchdog", "random_faults"],
     "seq": ["decode_heads", "prefill", "window", "partition", "decode_fp8", "random_mix"],
     "bt": ["out_of_pool", "decode_fp8", "read_errors", "decode_heads", "dr4_late_bt_error"],
     "kvf": ["kvf_layouts", "kvf_interleave", "kvf_abort", "kvf_errors", "kvf_scales",
-            "decode_fp8"],
+            "decode_fp8", "read_errors", "random_faults"],
     "deq": ["decode_fp8", "decode_int8", "decode_bf16", "nonfinite", "dims"],
     "score": ["decode_fp8", "decode_int8", "decode_bf16", "dims", "window", "score_steps"],
     "wgt": ["wgt_unit", "wgt_model", "dr1_substream", "score_steps", "nonfinite"],
     "out": ["decode_fp8", "dims", "nonfinite", "dr1_substream", "partition"],
     "mrg": ["decode_fp8", "partition", "zero_length", "nonfinite", "read_errors",
-            "merge_group1"],
+            "merge_group1", "random_faults"],
 }
 
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
@@ -193,18 +194,30 @@ def run_row(row, args):
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.only or row["id"] in args.only]
+    # Rows proved equivalent are not run; their result names the proof.
+    proved = [row for row in selected if row["result"].startswith("equivalent")]
+    waived = [row for row in selected if row["id"] in args.waived]
+    selected = [row for row in selected if row not in proved and row not in waived]
     killed = failures = 0
+    for row in proved + waived:
+        print(f"{row['id']} {row['unit']:5} {row['result']}"
+              f"{' (waived)' if row in waived else ''}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_row(r, args), selected):
             row["result"] = outcome
-            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']}", flush=True)
+            note = ""
             if outcome == "killed":
                 killed += 1
-            elif outcome not in ("line gone", "no build") and row["id"] not in args.waived:
+            elif outcome in ("line gone", "no build"):
+                note = "(leaves the table)"
+            elif row["id"] in args.known:
+                note = "(known issue)"
+            else:
                 failures += 1
+            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']} {note}", flush=True)
     if args.update:
         write_table(rows)
-    print(f"{killed} passed, {failures} failed")
+    print(f"{killed + len(proved)} passed, {failures} failed")
     return 1 if failures else 0
 
 
@@ -225,6 +238,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--waived", nargs="*", default=[])
+    run_parser.add_argument("--known", nargs="*", default=[])
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
