@@ -32,7 +32,7 @@ known-issues list in the README carries every row that is not yet covered.
        clipping only selects a take or a drop.
      - ``dr1_len9``, ``dr1_len3`` (top level, against float64 and the model);
        score steps past both bounds in the ``hh_wgt`` unit testbench
-     - TBD
+     - passes: ``dr1_substream``, ``dr1_merge`` and ``score_steps`` bit-exact against the model, ``wgt_unit`` steps past both bounds; the float64 comparison is the model's accuracy sweep, not these cases
    * - DR-2
      - One key per cycle needs a 1,024-bit write and read per port per cycle.
        With two banks, writes collide with the V read in half the cycles and
@@ -43,7 +43,7 @@ known-issues list in the README carries every row that is not yet covered.
        be staged early.
      - ``hh_kvf`` unit testbench with interleaved returns and RVALID gaps;
        RREADY-low cycles reported by the decode throughput run
-     - TBD
+     - passes: ``kvf_interleave``, ``kvf_reverse``, ``kvf_collide``; RREADY low at most 8 cycles in the throughput runs
    * - DR-3
      - Pool registers laid out for FP8, d = 128, 16-token pages. A BF16,
        d = 256, 64-token descriptor passes a page-count check and reads 250 MB
@@ -53,7 +53,7 @@ known-issues list in the README carries every row that is not yet covered.
        ends past the stride. Addresses use the stride.
      - malformed-descriptor tests for each oversize combination; the pool
        bound checker on the K and V ports in every test
-     - TBD
+     - passes: ``malformed`` (SLICE_STRIDE), pool bound checker in every top-level test
    * - DR-4
      - Job A hits an out-of-pool entry at index 0 with block-table bursts
        outstanding, completes, and its tag goes to job E. A's late burst
@@ -65,7 +65,7 @@ known-issues list in the README carries every row that is not yet covered.
        completion is written. A rejected job is one end marker with no read.
      - ``bt_oop_entry0_late_slverr`` with 400-cycle latency; malformed
        descriptor with a misaligned query address and no read issued
-     - TBD
+     - passes: ``dr4_late_bt_error`` (recovery 1,291 cycles), ``malformed_only`` with no job read
    * - DR-5
      - One-key context, INT8 V with scale 0.0123. BF16 rounding of the output
        alone reaches 2^-8 of abs(o), above 2^-9 of max abs(V), on about 8 % of
@@ -76,7 +76,7 @@ known-issues list in the README carries every row that is not yet covered.
        rounding, and its own error is reported beside it.
      - accuracy run (``make accuracy``) reporting both figures against float64
        and onnxruntime
-     - TBD
+     - run: ``make accuracy`` reports both; the BF16 excess (2.5e-3) is a known issue
    * - DR-6
      - d = 256, FP8, 64-token pages with per-token scales at the end of the
        slice: key 0 needs the slice's last beats and about 555 beats must be
@@ -85,7 +85,7 @@ known-issues list in the README carries every row that is not yet covered.
      - Superseded by R2-1: per-token scales live in separate arrays read over
        the M port, so every slice starts with its first token.
      - decode throughput run at d = 256, FP8, 64-token pages, per-token scales
-     - TBD
+     - runs at 0.41 keys per cycle, a known issue
    * - DR-7
      - o(1 - w) + t as a separate multiply and add takes the whole 4-cycle
        budget with no room for the state read and write. A hold done as w = 0
@@ -94,7 +94,7 @@ known-issues list in the README carries every row that is not yet covered.
      - Fused multiply-add with one rounding, state in flops, and a hold that
        does no arithmetic on V.
      - synthesis timing of the loop at 333 MHz; ``nan_v_masked_rows``
-     - TBD
+     - ``hh_out_lane`` and ``hh_out_row`` meet 3.0 ns in ``make synth-unit``; ``nonfinite`` and ``random_nonfinite`` pass
    * - DR-8
      - Reset pulses with reads and writes outstanding. A stale descriptor
        response is parsed as the new descriptor, a stale page lands on a new
@@ -105,7 +105,7 @@ known-issues list in the README carries every row that is not yet covered.
        planned reset.
      - ``reset_mid_traffic`` (register access in the first cycle after
        release, then a job checked bit-exactly); ``quiesce_then_reset``
-     - TBD
+     - passes: ``reset_mid`` (3 seeds), ``reset_decode`` (2 seeds), ``quiesce``; a reset right after quiesce is not a test of its own
    * - DR-9
      - A lone single-KV-head job of 4,096 keys lands between 89 % and 94 %;
        measuring only an eight-head job would hide it.
@@ -113,7 +113,7 @@ known-issues list in the README carries every row that is not yet covered.
      - ``hh_mrg`` writes each row as soon as it is ready. The measurement
        reports a stream of single-head jobs, one eight-head job and a lone job.
      - decode throughput run printing all three figures
-     - TBD
+     - measured: 0.914, 0.924 and 0.79 keys per cycle
    * - DR-10
      - A 16K-context partition job is followed by its fenced merge. The merge
        waits on the fence and a watchdog sized for its own work aborts it.
@@ -121,7 +121,7 @@ known-issues list in the README carries every row that is not yet covered.
      - The watchdog counts only while the job is the oldest uncompleted one
        and the completion ring has room.
      - ``wdog_fenced_merge``; ``wdog_stall`` expecting the watchdog code
-     - TBD
+     - passes: ``dr10_watchdog_fence``, ``watchdog``
    * - DR-11
      - A K response is lost. The watchdog aborts the job, but the drain waits
        for that ID forever.
@@ -131,7 +131,7 @@ known-issues list in the README carries every row that is not yet covered.
        draining, shows its outstanding counts, and reset recovers.
      - ``wdog_late_response``: responses delayed past the budget and then
        delivered, checking DRAINING, the code and the next job
-     - TBD
+     - passes: ``drain`` (a K page answered after 20,000 cycles)
    * - R2-1
      - d = 128, FP8, 16-token pages with per-token scales inside the slice: a
        slice is 17 beats, every odd head crosses 4 KB, each page needs two
@@ -142,7 +142,7 @@ known-issues list in the README carries every row that is not yet covered.
        and token, read over the M port. Slices stay power-of-two sized and
        each is one burst.
      - decode throughput run with per-token scales
-     - TBD
+     - functional tests pass (``decode_heads``, ``kvf_scales``); the throughput with per-token scales at d = 128 is not measured
    * - R2-2
      - Jobs 1 to 4 in flight, job 1's completion write returns SLVERR once, the
        plan halts the engine and jobs 2 to 4 never complete.
@@ -151,7 +151,7 @@ known-issues list in the README carries every row that is not yet covered.
        registers, IRQ_STATUS.CWERR is raised, and the next job's entry is
        written.
      - ``cmpl_write_error``
-     - TBD
+     - passes: ``ring_errors``
    * - R3-1
      - d = 256: the notes said a merge item and the read-out act on one word
        of a lane, while a lane holds two words per substream. Substream 1's
@@ -163,7 +163,7 @@ known-issues list in the README carries every row that is not yet covered.
        the read-out order at d = 256.
      - ``dims`` and ``partition_wide`` (d = 256 jobs with keys on both
        substreams, bit-exact)
-     - TBD
+     - passes
    * - R3-2
      - The accuracy budget had no bound on score or product size. A key whose
        two large products cancel in the aligned window scores 0 against an
@@ -175,7 +175,7 @@ known-issues list in the README carries every row that is not yet covered.
        from 2^-97). Inputs outside it are a known limitation.
      - ``make accuracy``, directed cases (2^-4.0 and 2^-8.0, reported as
        outside the stated domain)
-     - TBD
+     - reported, known issue
    * - R3-3
      - Two completion writes in a row answered SLVERR: the CWERR registers
        held only the last, so the first job's tag and code were lost.
@@ -183,7 +183,7 @@ known-issues list in the README carries every row that is not yet covered.
      - The first error is latched until software clears IRQ_STATUS.CWERR, and
        CWERR_COUNT counts every one.
      - ``ring_errors`` (completion writes answered with errors)
-     - TBD
+     - passes
    * - R3-4
      - An 8 KB slice cannot be read in one burst, as the interface said, and
        SCALE_STRIDE = 288 put one page's scale run across 4 KB.
@@ -192,7 +192,7 @@ known-issues list in the README carries every row that is not yet covered.
        SCALE_STRIDE is a multiple of 256 (its low bits read as zero), so a scale
        run never crosses 4 KB.
      - the AXI checkers' 4 KB rule in every test; ``dims`` (32 KB slices)
-     - TBD
+     - passes
    * - R3-5
      - The entry gate's conditions named only K and V beats, not the
        per-token scales that travel with each key.
@@ -200,14 +200,14 @@ known-issues list in the README carries every row that is not yet covered.
      - The design already waits for the scales. The architecture note now
        lists them among the gate's conditions.
      - ``kvf_scales`` (unit), ``dr6_token_scales``, ``decode_heads``
-     - TBD
+     - passes
    * - R3-6
      - With a V scale of 2^-118 the product w x v_scale of late keys flushes
        to zero, and a flat 4,096-key row ends at a quarter of its value.
      - low
      - Stated as a limit of the arithmetic note (V scales from 2^-97).
      - none; outside the stated domain
-     - TBD
+     - limit stated, known issue
    * - R3-7
      - The exponential tail uses w = e^x instead of sigma(x), a bias of up to
        0.25 % per key that the budget did not count. A flat 2,800-key row with
@@ -217,7 +217,7 @@ known-issues list in the README carries every row that is not yet covered.
        taken yet and is a known issue, because the error stays inside 2^-9.
      - ``make accuracy``, directed case ``flat, V steps at key 1620``
        (1.06e-3 of max abs(V), held to the target)
-     - TBD
+     - passes (inside the target), known issue for the bias
    * - R3-8
      - A pass that loads no queries (empty, merge, aborted) could free a bank
        that a later pass already holds, and a load would overwrite live
@@ -227,7 +227,7 @@ known-issues list in the README carries every row that is not yet covered.
        The architecture note now states the order: pass n loads after the END
        of pass n - 2.
      - ``bank_empty_pass`` (the reviewer's job sequence, bit-exact)
-     - TBD
+     - passes
    * - R3-9
      - A partition job with OUT_ADDR near 2^48 passed parse and wrote its
        records past 2^48, wrapping to low memory.
@@ -235,7 +235,7 @@ known-issues list in the README carries every row that is not yet covered.
      - Check 13 now also rejects a job whose regions end at or above 2^48.
      - ``malformed`` (a partition job whose records and a decode whose
        queries end past 2^48)
-     - TBD
+     - passes
    * - R3-10
      - The arithmetic note's recipe for reaching R32 from an IEEE result
        disagreed with the rule just below 2^-126.
@@ -243,4 +243,4 @@ known-issues list in the README carries every row that is not yet covered.
      - The recipe is corrected. The model and the RTL already agreed on the
        reviewer's case.
      - ``fp_unit`` (the case and its neighbour as directed pairs)
-     - TBD
+     - passes
