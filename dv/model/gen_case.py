@@ -462,6 +462,16 @@ def scenario_bank_empty_pass(seed):
     return case
 
 
+def scenario_short_lengths(seed):
+    """Lengths 1, 3 and 17 at every head dimension, against page size and substream count."""
+    case = CaseBuilder(seed)
+    for d in (64, 128, 256):
+        for length, page_size, dtype in ((1, 16, FP8), (3, 32, BF16), (17, 16, INT8)):
+            seq = case.add_sequence(length, page_size, dtype, d, heads=1)
+            case.submit(case.job(seq, group=4))
+    return case
+
+
 def scenario_zero_length(seed):
     case = CaseBuilder(seed)
     seq = case.add_sequence(16, 16, FP8, 128, heads=1)
@@ -583,6 +593,19 @@ def scenario_out_of_pool(seed):
     bad_first = case.add_sequence(32, 16, FP8, 128, heads=1, pages=[0xFFFFFFFF, 3000])
     case.submit(case.job(bad_first, group=4))
     case.submit(case.job(seq_good, group=4))
+    return case
+
+
+def scenario_out_of_pool_busy(seed):
+    """An out-of-pool entry met while the K and V ports hold all 32 bursts (8-beat slices)."""
+    case = CaseBuilder(seed, pool_pages=1024)
+    pages = case.alloc_pages(200)
+    bad_pages = list(pages)
+    bad_pages[150] = 1024 + 7
+    seq_bad = case.add_sequence(200 * 16, 16, FP8, 64, heads=1, pages=bad_pages)
+    case.submit(case.job(seq_bad, group=8))
+    seq_good = case.add_sequence(300, 16, FP8, 64, heads=1)
+    case.submit(case.job(seq_good, group=8))
     return case
 
 
@@ -898,6 +921,7 @@ SCENARIOS = {
     "window": (scenario_window, 18),
     "partition": (scenario_partition, 19),
     "zero_length": (scenario_zero_length, 20),
+    "short_lengths": (scenario_short_lengths, 45),
     "bank_empty_pass": (scenario_bank_empty_pass, 42),
     "partition_wide": (scenario_partition_wide, 36),
     "merge_group1": (scenario_merge_group1, 37),
@@ -907,6 +931,7 @@ SCENARIOS = {
     "score_steps": (scenario_score_steps, 23),
     "malformed": (scenario_malformed, 24),
     "out_of_pool": (scenario_out_of_pool, 25),
+    "out_of_pool_busy": (scenario_out_of_pool_busy, 44),
     "read_errors": (scenario_read_errors, 26),
     "nonfinite": (scenario_nonfinite, 27),
     "write_errors": (scenario_write_errors, 43),
