@@ -28,11 +28,8 @@ module hh_bt #(
     bt_fault_code
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;

@@ -33,11 +33,8 @@ module hh_bt_plan #(
     bt_plan_stage_take
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam STAGE_W = $clog2(STAGE_BEATS + 1);
 

@@ -83,13 +83,10 @@ module hh_cmd #(
     mp_outst_wr
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The shared include files hold more constants than one module uses.
   `include "hh_defs.vh"
   `include "hh_desc.vh"
   `include "hh_regs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam RING_SIZE_W = 4;
   localparam JOBS_W = 3;

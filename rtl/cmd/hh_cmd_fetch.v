@@ -29,12 +29,9 @@ module hh_cmd_fetch (
     fetch_busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The shared include files hold more constants than one module uses.
   `include "hh_defs.vh"
   `include "hh_desc.vh"
   `include "hh_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam RING_SIZE_W = 4;
   localparam DESC_DEPTH = 4;  // descriptors fetched ahead of parse

@@ -53,13 +53,10 @@ module hh_cmd_jobs #(
     jobs_draining
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The shared include files hold more constants than one module uses.
   `include "hh_defs.vh"
   `include "hh_desc.vh"
   `include "hh_regs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_SRC = 5;  // bt, kvf, deq, mrg, watchdog
   localparam COUNT_W = 3;

@@ -25,13 +25,10 @@ module hh_cmd_parse #(
     parse_busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The shared include files hold more constants than one module uses.
   `include "hh_defs.vh"
   `include "hh_desc.vh"
   `include "hh_regs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam OPCODE_W = D_OPCODE_W;
   localparam KVSUM_W = 8;

@@ -56,11 +56,8 @@ module hh_cmd_regs (
     mp_outst_wr
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The shared include files hold more constants than one module uses.
   `include "hh_defs.vh"
   `include "hh_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam RING_SIZE_W = 4;
   localparam JOBS_W = 3;

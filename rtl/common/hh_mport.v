@@ -98,10 +98,7 @@ module hh_mport (
     mp_outst_wr
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The shared include files hold more constants than one module uses.
   `include "hh_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_RD = 5;
   localparam RD_SEL_W = 3;

@@ -56,13 +56,10 @@ module hh_deq #(
     deq_fault_code
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
   `include "hh_arith.vh"
   `include "hh_pipe.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;

@@ -6,11 +6,8 @@ module hh_deq_elem (
     nonfinite
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input [DTYPE_W-1:0] dtype;
   input [15:0] raw;  // 8-bit codes in [7:0]

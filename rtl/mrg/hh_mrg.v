@@ -52,12 +52,9 @@ module hh_mrg #(
     mrg_fault_code
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;

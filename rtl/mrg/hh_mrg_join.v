@@ -31,12 +31,9 @@ module hh_mrg_join #(
     join_nf_tag
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = 4;
   localparam BUF_ADDR_W = 6;

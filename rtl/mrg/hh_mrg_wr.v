@@ -43,11 +43,8 @@ module hh_mrg_wr #(
     wr_err_tag
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = 4;
   localparam BUF_ADDR_W = 6;

@@ -15,10 +15,7 @@ module hh_out_lane (
     state
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORDS = 4;
 

@@ -17,12 +17,9 @@ module hh_out_row #(
     row_rd_data
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORDS = 4;
   localparam LANE_GROUPS = DOT_WIDTH / RD_LANES;

@@ -33,13 +33,10 @@ module hh_score #(
     score_knonfinite
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
   `include "hh_arith.vh"
   `include "hh_pipe.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;

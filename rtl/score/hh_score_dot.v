@@ -10,11 +10,8 @@ module hh_score_dot #(
     exponent
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // WINDOW
   // Products are aligned 16 bits left of their exponent into a 32-bit window.

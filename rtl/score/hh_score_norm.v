@@ -7,11 +7,8 @@ module hh_score_norm (
     value
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam MAG_W = 39;
   localparam PE_W = DEC_EXP_W + 1;

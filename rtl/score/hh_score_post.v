@@ -8,11 +8,8 @@ module hh_score_post (
     score
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_arith.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input comb_first;  // chunk 0 of a two-chunk key

@@ -20,11 +20,8 @@ module hh_score_qbank #(
     score_rd_nonfinite
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROW_ELEMS = 256;  // largest head dimension
   localparam ROW_BEATS = ROW_ELEMS * BF16_W / M_DATA_W;

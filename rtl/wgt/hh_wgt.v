@@ -26,13 +26,10 @@ module hh_wgt #(
     wgt_omw
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_arith.vh"
   `include "hh_stream.vh"
   `include "hh_pipe.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // MERGE SCHEDULE, IN CYCLES AFTER THE END ITEM IS TAKEN
   // A merge enters the row pipeline once the last key's state is written, and

@@ -26,12 +26,9 @@ module hh_wgt_row #(
     row_omw
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  // The include files hold the constants of every unit.
   `include "hh_defs.vh"
   `include "hh_arith.vh"
   `include "hh_stream.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // FORMATS AND THRESHOLDS
   localparam TAIL_R_W = 16;
