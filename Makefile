@@ -49,15 +49,16 @@ accuracy:
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
 # copy of the tree and run against the test that catches it.
-# Waived survivors:
-# M09 lets a job end leave hh_kvf in the cycle of its own fault report, which
-#     still reaches hh_cmd long before the job's done report.
-# M25 changes the reset value of a read-out field that is only read while
-#     out_valid_q is set, which resets to 0; hh_out is too large for an
-#     equivalence run.
-# Known survivor, listed in the README: M11.
-MUTANT_WAIVED ?= M09 M25
-MUTANT_KNOWN ?= M11
+# Waived survivors, both equivalent:
+# M15 sets a done report's valid flop to 1 in reset. It is read only together
+#     with busy_q of its tag, which resets to 0, and the equivalence checker
+#     finds no other partition that differs.
+# M24 runs the abort-vector loop one index past the last tag. The equivalence
+#     checker proves every partition equal but the loop variable itself.
+# Known survivors, listed in the README: M05, M25 and M31 look equivalent but
+# are not proved, M09 and M11 need a test.
+MUTANT_WAIVED ?= M15 M24
+MUTANT_KNOWN ?= M05 M09 M11 M25 M31
 mutants:
 	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN)

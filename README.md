@@ -87,7 +87,7 @@ uses are listed in `tools/README.rst`.
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
 | fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,291 | `make test` (`read_errors`, `out_of_pool`, `dr4_late_bt_error`) |
 | line and branch coverage | 90 % | 99.1 % lines, 97.5 % branches (whole list) | `make coverage COV_TESTS=` |
-| mutants killed | 30, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
+| mutants killed | 30, at most 2 waived | 23 killed, 2 waived as equivalent, 5 survive (known issue) | `make mutants` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -135,3 +135,10 @@ misses, see below. The whole engine has not been synthesized or laid out.
   completion entry's write response.
 - The reorder-space reservation of hh_kvf is not proved formally, and the
   Murphi model leaves out the early slot hand-back.
+- Five mutants survive (`dv/mutants/mutants.tsv`). M05 (descriptor capture
+  register written on an idle cycle), M25 (reset value of a read-out field
+  qualified by its valid) and M31 (`<` for `<=` in a minimum) look equivalent
+  but are not proved. M09 (a job end leaving hh_kvf in the cycle of its own
+  fault report) and M11 (a tag's fault-sent flag not cleared at its job's
+  done report, which loses a second fault on that tag only if it comes before
+  any other job completes) need a test.
