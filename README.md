@@ -86,7 +86,7 @@ uses are listed in `tools/README.rst`.
 | accuracy of the FP32 result, 1K and 4K keys, spreads 10 and 40, whole and split | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 5.2e-5 | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
 | fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,291 | `make test` (`read_errors`, `out_of_pool`, `dr4_late_bt_error`) |
-| line and branch coverage | 90 % | 99.1 % lines, 97.5 % branches (whole list) | `make coverage COV_TESTS=` |
+| line and branch coverage, and the 61 cover points of the test plan | 90 % | 99.2 % lines, 97.9 % branches, 61 points hit | `make coverage` |
 | mutants killed | 30, at most 2 waived | 23 killed, 2 waived as equivalent, 5 survive (known issue) | `make mutants` |
 
 Keys per cycle count from the first K or V beat to the last completion's
@@ -125,9 +125,7 @@ misses, see below. The whole engine has not been synthesized or laid out.
 - Reduced `DOT_WIDTH` builds elaborate, but key assembly is meaningful only at
   128, so reduced sizes are for layout only.
 - "Each page is read once per job" is checked only on tests whose jobs share
-  no page (`+single_read`). The 16-bit ring index wrap is not tested. Two cover
-  points are never hit (lengths 3 and 17 at d = 256, an out-of-pool entry with
-  32 K or V bursts outstanding).
+  no page (`+single_read`). The 16-bit ring index wrap is not tested.
 - Coverage runs start from the zero state, because under Verilator the reset
   checker stops `reg_access` seed 2 at the first clock edge from a random
   state. The simulator's own runs start from a random state.
