@@ -6,7 +6,6 @@ TOP := hh_top
 RTL_F := rtl/hh_top.f
 MACRO_MODELS := dv/models/fakeram7_64x256.v
 BUILD := build
-SEED ?= 1
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 ONLY ?=
@@ -72,18 +71,19 @@ clean:
 
 # SYNTHESIS (outside CI)
 # make synth-unit UNIT=hh_wgt synthesizes one module at the slow corner and
-# prints its timing note; make synth does the whole engine.
+# prints its timing note; make synth does the whole engine against its own
+# port constraints. The log is printed after the run so that a failing run
+# still fails the target.
 UNIT ?= hh_top
+UNIT_SDC ?= syn/unit.sdc
 synth-unit:
 	mkdir -p $(BUILD)/synth/$(UNIT)
-	$(SYNTH_CMD) --top $(UNIT) $(SYNTH_FLAGS) --sdc syn/unit.sdc \
+	$(SYNTH_CMD) --top $(UNIT) $(SYNTH_FLAGS) --sdc $(UNIT_SDC) \
 	  -f $(RTL_F) -o $(BUILD)/synth/$(UNIT)/netlist.v --stat $(BUILD)/synth/$(UNIT)/cells.txt \
-	  2>&1 | tee $(BUILD)/synth/$(UNIT)/synth.log
+	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1; \
+	  status=$$?; cat $(BUILD)/synth/$(UNIT)/synth.log; exit $$status
 
 synth:
-	mkdir -p $(BUILD)/synth/hh_top
-	$(SYNTH_CMD) --top hh_top $(SYNTH_FLAGS) --sdc syn/hh_top.sdc \
-	  -f $(RTL_F) -o $(BUILD)/synth/hh_top/netlist.v --stat $(BUILD)/synth/hh_top/cells.txt \
-	  2>&1 | tee $(BUILD)/synth/hh_top/synth.log
+	$(MAKE) synth-unit UNIT=hh_top UNIT_SDC=syn/hh_top.sdc
 
 include Makefile.cov
