@@ -9,8 +9,6 @@ SIM_RUN_ARGS ?= --top {top} --seed {seed} -initreg random:{seed}
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 SYNTH_CMD ?= gatesyn
-PNR_EXE ?= /usr/local/bin/laypnr
-EQ_CMD ?= eqcheck
 
 # Synthesis against the slow corner of the ASAP7 RVT cells, as the layout flow
 # uses them, with the SRAM macro's timing model.
