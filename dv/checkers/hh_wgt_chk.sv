@@ -65,6 +65,33 @@ module hh_wgt_chk #(
   ))
   else $error("hh_wgt: weight words out of range for their op");
 
+  // The two words of a mixing op add up to one within 1.5 units of 2^-24, the
+  // rounding of the second-order tail.
+  function automatic logic sums_ok(input logic [NUM_ROWS*3-1:0] ops,
+                                   input logic [NUM_ROWS*32-1:0] ws,
+                                   input logic [NUM_ROWS*32-1:0] omws);
+    sums_ok = 1'b1;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      real w;
+      real omw;
+      real excess;
+      if (ops[r*3+:3] inside {OP_UPDATE, OP_SCALE, OP_MERGE}) begin
+        // Widen each word first, because a sum of two shortreals is rounded to shortreal.
+        w = $bitstoshortreal(ws[r*32+:32]);
+        omw = $bitstoshortreal(omws[r*32+:32]);
+        excess = w + omw - 1.0;
+        if (excess > 1.5 * 2.0 ** -24 || excess < -1.5 * 2.0 ** -24) sums_ok = 1'b0;
+      end
+    end
+  endfunction
+
+  a_weights_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wgt_valid && wgt_kind == KIND_DATA |-> sums_ok(
+      wgt_op, wgt_w, wgt_omw
+  ))
+  else $error("hh_wgt: w and 1 - w of a mixing op do not add up to one");
+
   a_markers_blank :
   assert property (@(posedge clk) disable iff (!rst_n)
       wgt_valid && (wgt_kind == KIND_START || wgt_kind == KIND_JOB_END) |->

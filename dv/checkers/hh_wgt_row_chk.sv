@@ -18,6 +18,11 @@ module hh_wgt_row_chk (
     ) <= 0)
     else $error("hh_wgt_row: substream %0d holds ln w above zero", j);
 
+    a_lb_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !empty_q[j] && !poison_q |-> state_lb_q[j] <= 16'd41586)
+    else $error("hh_wgt_row: substream %0d holds R - Q above the largest R", j);
+
     a_s_finite :
     assert property (@(posedge clk) disable iff (!rst_n)
         !empty_q[j] && !poison_q |-> state_s_q[j][30:23] != 8'hFF)

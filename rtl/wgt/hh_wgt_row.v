@@ -32,6 +32,7 @@ module hh_wgt_row #(
 
   // FORMATS AND THRESHOLDS
   localparam TAIL_R_W = 16;
+  localparam TAIL_Q_W = 6;
   localparam WFIX_W = 24;
   localparam SUBS = 4;
   localparam signed [X_W-1:0] X_TAKE = 34'sd11 <<< FIX_FRAC;
@@ -84,7 +85,7 @@ module hh_wgt_row #(
 
   // SUBSTREAM STATE
   reg [FP32_W-1:0] state_s_q[0:SUBS-1];
-  reg [L_W-1:0] state_la_q[0:SUBS-1];  // ln w is la - lb
+  reg [L_W-1:0] state_la_q[0:SUBS-1];  // ln w is la - lb, and lb is R - Q in the tail
   reg [TAIL_R_W-1:0] state_lb_q[0:SUBS-1];
   reg [SUBS-1:0] empty_q;
   reg poison_q;
@@ -286,16 +287,24 @@ module hh_wgt_row #(
   wire [WFIX_W-2:0] tail_frac;
   wire [5:0] tail_n;
   wire [TAIL_R_W-1:0] tail_r;
+  wire [WFIX_W-2:0] tail2_frac;
+  wire [6:0] tail2_n;
+  wire [TAIL_Q_W-1:0] tail_q;
 
   hh_wfunc u_wfunc (
-      .clk      (clk),
-      .x        (x_s5),
-      .sig_w    (sig_w),
-      .lns_y    (lns_y),
-      .tail_frac(tail_frac),
-      .tail_n   (tail_n),
-      .tail_r   (tail_r)
+      .clk       (clk),
+      .x         (x_s5),
+      .sig_w     (sig_w),
+      .lns_y     (lns_y),
+      .tail_frac (tail_frac),
+      .tail_n    (tail_n),
+      .tail_r    (tail_r),
+      .tail2_frac(tail2_frac),
+      .tail2_n   (tail2_n),
+      .tail_q    (tail_q)
   );
+
+  wire [TAIL_R_W-1:0] tail_lb = tail_r - {{(TAIL_R_W - TAIL_Q_W) {1'b0}}, tail_q};
 
   reg key_s6;
   reg merge_s6;
@@ -352,9 +361,12 @@ module hh_wgt_row #(
   reg [X_W-1:0] lnw_b_s8;
   reg [WFIX_W-1:0] w_fix_s8;
   reg [L_W-1:0] y_s8;
-  reg [WFIX_W-2:0] m_s8;  // fraction of 2^f, the leading one implied
+  reg [WFIX_W-2:0] m_s8;  // fraction of e1, the leading one implied
   reg [5:0] n_s8;
-  reg [TAIL_R_W-1:0] r_s8;
+  reg [WFIX_W-2:0] m2_s8;  // fraction of e2
+  reg [6:0] n2_s8;
+  reg [TAIL_R_W-1:0] lb_s8;
+  reg [TAIL_Q_W-1:0] q_s8;
   reg item_s8;
 
   always @(posedge clk or negedge rst_n) begin
@@ -378,15 +390,23 @@ module hh_wgt_row #(
     y_s8      <= lns_y;
     m_s8      <= tail_frac;
     n_s8      <= tail_n;
-    r_s8      <= tail_r;
+    m2_s8     <= tail2_frac;
+    n2_s8     <= tail2_n;
+    lb_s8     <= tail_lb;
+    q_s8      <= tail_q;
   end
 
   // STAGE 8: WEIGHT WORDS AND MERGE RESULT
-  wire [WFIX_W:0] omw_fix = FIX_ONE - ((action_s8 == ACT_TAIL) ? {9'd0, r_s8} : {1'b0, w_fix_s8});
+  // In the tail, 1 - w is 1 - R + 2Q, and lb already holds R - Q.
+  wire [WFIX_W-1:0] tail_w_fix = {8'd0, lb_s8} - {{(WFIX_W - TAIL_Q_W) {1'b0}}, q_s8};
+  wire [WFIX_W-1:0] w_fix = (action_s8 == ACT_TAIL) ? tail_w_fix : w_fix_s8;
+  wire [WFIX_W:0] omw_fix = FIX_ONE - {1'b0, w_fix};
   wire [FP32_W-1:0] w_sig_fp;
   wire [FP32_W-1:0] omw_fp;
-  wire [7:0] tail_exp = EXP_BIAS + {{2{n_s8[5]}}, n_s8};
-  wire [FP32_W-1:0] w_tail_fp = {1'b0, tail_exp, m_s8[22:0]};
+  wire [7:0] e1_exp = EXP_BIAS + {{2{n_s8[5]}}, n_s8};
+  wire [7:0] e2_exp = EXP_BIAS + 8'd1 + {n2_s8[6], n2_s8};
+  wire [FP32_W-1:0] e1_fp = {1'b0, e1_exp, m_s8};
+  wire [FP32_W-1:0] e2_twice_neg_fp = {1'b1, e2_exp, m2_s8};
 
   hh_fix_to_fp32 u_w_fp (
       .v({1'b0, w_fix_s8}),
@@ -398,7 +418,6 @@ module hh_wgt_row #(
       .f(omw_fp)
   );
 
-  wire [FP32_W-1:0] w_fp = (action_s8 == ACT_TAIL) ? w_tail_fp : w_sig_fp;
   wire mixes = (action_s8 == ACT_SIGMOID) || (action_s8 == ACT_TAIL);
 
   reg [OP_W-1:0] op_now;
@@ -411,7 +430,7 @@ module hh_wgt_row #(
     if (mixes) begin
       op_now  = merge_s8 ? OP_SCALE : OP_UPDATE;
       op2_now = OP_MERGE;
-      w_now   = w_fp;
+      w_now   = w_sig_fp;
       omw_now = omw_fp;
     end else if ((action_s8 == ACT_TAKE) && !merge_s8) begin
       op_now  = OP_TAKE;
@@ -428,7 +447,7 @@ module hh_wgt_row #(
   end
 
   // ln w of a merge result is ln w_b + ln sigma(x), limited to format L.
-  wire [X_W-1:0] lns_x = (action_s8 == ACT_TAIL) ? (x_s8 - {{(X_W - TAIL_R_W) {1'b0}}, r_s8}) :
+  wire [X_W-1:0] lns_x = (action_s8 == ACT_TAIL) ? (x_s8 - {{(X_W - TAIL_R_W) {1'b0}}, lb_s8}) :
       {{2{y_s8[L_W-1]}}, y_s8};
   wire signed [X_W-1:0] l_sum = lnw_b_s8 + lns_x;
   wire [L_W-1:0] l_result = (l_sum > L_MAX) ? L_MAX[L_W-1:0] :
@@ -476,7 +495,7 @@ module hh_wgt_row #(
       end
       if (key_write_s7) begin
         state_la_q[sub_s7] <= (action_s7 == ACT_TAIL) ? x_s7[L_W-1:0] : lns_y;
-        state_lb_q[sub_s7] <= (action_s7 == ACT_TAIL) ? tail_r : {TAIL_R_W{1'b0}};
+        state_lb_q[sub_s7] <= (action_s7 == ACT_TAIL) ? tail_lb : {TAIL_R_W{1'b0}};
       end
       if (merge_write_s8) begin
         state_s_q[sub_s8]  <= state_s_q[sub_b_s8];
@@ -487,7 +506,19 @@ module hh_wgt_row #(
     final_l_q <= state_la_q[0] - {{(L_W - TAIL_R_W) {1'b0}}, state_lb_q[0]};
   end
 
+  // STAGES 9 AND 10: SECOND-ORDER TAIL WEIGHT
+  wire [FP32_W-1:0] tail_w_fp;
+
+  hh_fp32_add u_tail_w (
+      .clk(clk),
+      .a  (e1_fp),
+      .b  (e2_twice_neg_fp),
+      .s  (tail_w_fp)
+  );
+
   // STAGES 9 TO 11: ALIGNMENT TO THE UNIT LATENCY
+  reg tail_s9;
+  reg tail_s10;
   reg item_s9;
   reg item_s10;
   reg item_s11;
@@ -520,6 +551,8 @@ module hh_wgt_row #(
   end
 
   always @(posedge clk) begin
+    tail_s9    <= (action_s8 == ACT_TAIL);
+    tail_s10   <= tail_s9;
     op_s9      <= op_now;
     op2_s9     <= op2_now;
     attend_s9  <= attend_s8;
@@ -533,7 +566,7 @@ module hh_wgt_row #(
     op_s11     <= op_s10;
     op2_s11    <= op2_s10;
     attend_s11 <= attend_s10;
-    w_s11      <= w_s10;
+    w_s11      <= tail_s10 ? tail_w_fp : w_s10;
     omw_s11    <= omw_s10;
   end
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Score streams for the hh_wgt unit testbench, with the weight items the model expects."""
+"""Score streams for the hh_wgt unit testbench, with the weight items the arithmetic note gives."""
 
 import argparse
 import pathlib
@@ -10,7 +10,7 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-import wgt_vectors  # noqa: E402
+import wgt_spec  # noqa: E402
 from hh_params import P  # noqa: E402
 
 ROWS = 8
@@ -96,6 +96,80 @@ def fixed_pass(values):
     return scores, attend, np.zeros(len(values), bool), np.zeros(ROWS, bool), HD_128
 
 
+def tail_end_pass(rng, end):
+    """Keys 8 to 11 land exactly on arguments at one end of the tail band, one row each.
+
+    Keys 0 to 3 take at score -end and keys 4 to 7 at score 0 bring every substream to
+    ln w near end. A probe key then scores (target - L) 2^-24, which X(D) keeps exactly,
+    and keys 12 to 15 step again from the probe's ln w.
+    """
+    one = wgt_spec.ONE
+    if end == -6:
+        offsets = [-1, 0, -2, -255, -256, -257, -(1 << 16), -(1 << 20), -(1 << 23), 1, -3, -7]
+    else:
+        offsets = [0, 1, -1, 2, 255, 256, 257, 1 << 16, 1 << 20, 1 << 23, 3, -2]
+    offsets += [int(v) for v in rng.integers(-(1 << 21) if end == -6 else 0,
+                                             1 if end == -6 else 1 << 21, 32 - len(offsets))]
+    rng.shuffle(offsets)
+    scores = np.zeros((ROWS, 16), np.float32)
+    scores[:, 0:4] = -end
+    first = [[wgt_spec.float_bits(float(v)) for v in scores[row, :8]] for row in range(ROWS)]
+    levels = settled_l(first)
+    for row in range(ROWS):
+        for sub in range(4):
+            target = end * one + offsets[row * 4 + sub]
+            scores[row, 8 + sub] = np.float32((target - levels[row][sub]) / one)
+            assert int(round(float(scores[row, 8 + sub]) * one)) == target - levels[row][sub]
+    scores[:, 12:16] = scores[:, 8:12] + f32(rng.uniform(-0.5, 0.5, (ROWS, 4)))
+    attend = np.ones((ROWS, 16), bool)
+    return scores, attend, np.zeros(16, bool), np.zeros(ROWS, bool), HD_128
+
+
+def tail_merge_pass(rng, end):
+    """Substream merges (0, 1) and (2, 3) land exactly on arguments at one end of the tail."""
+    one = wgt_spec.ONE
+    if end == -6:
+        offsets = [-1, 0, -2, -255, -256, -257, -(1 << 16), -(1 << 22)]
+    else:
+        offsets = [0, 1, -1, 2, 255, 256, 1 << 16, 1 << 22]
+    offsets += [int(v) for v in rng.integers(-(1 << 21) if end == -6 else 0,
+                                             1 if end == -6 else 1 << 21, 16 - len(offsets))]
+    rng.shuffle(offsets)
+    scores = np.zeros((ROWS, 12), np.float32)
+    scores[:, 0] = -end
+    scores[:, 2] = -end
+    attend = np.ones((ROWS, 12), bool)
+    attend[:, [1, 3, 5, 7, 8, 10]] = False
+    first = [[wgt_spec.float_bits(float(v)) for v in scores[row, :8]] for row in range(ROWS)]
+    levels = settled_l(first, attend[:, :8])
+    for row in range(ROWS):
+        for sub in (0, 2):
+            target = end * one + offsets[row * 2 + sub // 2]
+            scores[row, 9 + sub] = np.float32((target - levels[row][sub]) / one)
+            assert int(round(float(scores[row, 9 + sub]) * one)) == target - levels[row][sub]
+    return scores, attend, np.zeros(12, bool), np.zeros(ROWS, bool), HD_128
+
+
+def settled_l(scores_bits, attend=None):
+    """ln w of every substream after the given keys, from the arithmetic note."""
+    keys = len(scores_bits[0])
+    if attend is None:
+        attend = np.ones((ROWS, keys), bool)
+    levels = []
+    for row in range(ROWS):
+        state = [[0, 0, True] for _ in range(4)]
+        for key in range(keys):
+            if not attend[row, key]:
+                continue
+            s_j, l_j, empty = state[key % 4]
+            x = wgt_spec.x_of(wgt_spec.difference(scores_bits[row][key], s_j)) + l_j
+            region, _, _, lns = wgt_spec.weights(x)
+            assert empty or region in (wgt_spec.SIGMOID, wgt_spec.TAIL)
+            state[key % 4] = [scores_bits[row][key], 0 if empty else lns, False]
+        levels.append([entry[1] for entry in state])
+    return levels
+
+
 def inactive_rows_pass(rng, keys):
     scores, attend, key_flag, row_flag, hd = random_pass(rng, keys, 6, 1.0)
     attend[6:, :] = False
@@ -122,6 +196,11 @@ def scenarios(rng):
     yield "reset_mid", random_pass(rng, 12, 20, 0.9)
     yield "after_reset", random_pass(rng, 9, 20, 1.0)
     yield "flat", random_pass(rng, 1500, 0.02, 1.0)
+    yield "tail_top", tail_end_pass(rng, -6)
+    yield "tail_bottom", tail_end_pass(rng, -20)
+    yield "tail_merge_top", tail_merge_pass(rng, -6)
+    yield "tail_merge_bottom", tail_merge_pass(rng, -20)
+    yield "flat_tail", random_pass(rng, 3200, 0.02, 1.0)
     yield "ramp", (f32(np.tile(np.linspace(0, 30, 400), (ROWS, 1))
                        + rng.uniform(-1, 1, (ROWS, 400))), np.ones((ROWS, 400), bool),
                    np.zeros(400, bool), np.zeros(ROWS, bool), HD_128)
@@ -143,10 +222,8 @@ def write(out_dir, seed):
     passes = 0
     for name, (scores, attend, key_flag, row_flag, hd) in scenarios(rng):
         subs = 2 if hd == HD_256 else 4
-        with np.errstate(all="ignore"):
-            stream, _ = wgt_vectors.weight_stream(scores, attend, key_flag, row_flag, subs)
-        items = stream[:scores.shape[1]]
-        merges = stream[scores.shape[1]:]
+        items, merges = wgt_spec.weight_pass(bits(scores).tolist(), attend.tolist(),
+                                             key_flag.tolist(), row_flag.tolist(), subs)
         qmask = int(sum(1 << r for r in range(ROWS) if row_flag[r]))
         stim.append("S %x %x %02x %s" % (tag, hd, qmask, name))
         expect.append("1 %x 0 0 0 00 %s %s %s" % (tag, hex_words([0] * ROWS), hex_words(
@@ -157,7 +234,7 @@ def write(out_dir, seed):
             stim.append("K %x %02x %x %s" % (gap, amask, int(key_flag[key]),
                                             hex_words(bits(scores[:, key]))))
             expect.append("0 %x %x 0 0 %02x %s %s %s" % (tag, item.sub, amask, hex_words(
-                item.op), hex_words(bits(item.w)), hex_words(bits(item.omw))))
+                item.op), hex_words(item.w), hex_words(item.omw)))
         if name == "reset_mid":
             # The reset cuts the pass after its keys, before END.
             stim.append("R")
@@ -166,10 +243,10 @@ def write(out_dir, seed):
         stim.append("E %x" % tag)
         for item in merges[:-1]:
             expect.append("0 %x %x %x 1 00 %s %s %s" % (tag, item.sub, item.sub_b, hex_words(
-                item.op), hex_words(bits(item.w)), hex_words(bits(item.omw))))
+                item.op), hex_words(item.w), hex_words(item.omw)))
         end = merges[-1]
-        expect.append("2 %x 0 0 1 00 %s %s %s" % (tag, hex_words(end.op), hex_words(bits(
-            end.w)), hex_words(np.asarray(end.omw, dtype=np.int64) & 0xFFFFFFFF)))
+        expect.append("2 %x 0 0 1 00 %s %s %s" % (tag, hex_words(end.op), hex_words(end.w),
+                                                  hex_words(end.omw)))
         passes += 1
         if passes % 3 == 0:
             stim.append("J %x" % tag)
@@ -226,8 +303,7 @@ def convert(model_file, out_dir):
 
 
 def write_wfunc(out_dir, seed):
-    """Arguments over every segment of both tables, with the model's W, Y, tail w and R."""
-    import hh_arith  # pylint: disable=import-outside-toplevel
+    """Arguments over every segment of both tables, with W and Y, or e1, R, e2 and Q."""
     rng = np.random.default_rng(seed)
     one = 1 << 24
     sig_x = np.arange(-6 * one, 11 * one, one // 16, dtype=np.int64)
@@ -235,14 +311,17 @@ def write_wfunc(out_dir, seed):
                             sig_x + one // 16 - 1, [11 * one]])
     tail_x = np.arange(-20 * one, -6 * one, one // 64, dtype=np.int64)
     tail_x = np.concatenate([tail_x, tail_x + rng.integers(0, one // 64, tail_x.size),
-                             [-6 * one - 1]])
-    w, y = hh_arith.sigmoid_units(sig_x)
-    tw, tr = hh_arith.exp_tail(tail_x)
+                             [-6 * one - 1, -6 * one - 256, -6 * one - 257, -20 * one,
+                              -20 * one + 255, -20 * one + 256]])
     lines = []
-    for x, wv, yv in zip(sig_x, w, y):
-        lines.append("S %09x %06x %08x" % (int(x) & (2**34 - 1), int(wv), int(yv) & 0xFFFFFFFF))
-    for x, wv, rv in zip(tail_x, bits(tw), tr):
-        lines.append("T %09x %08x %04x" % (int(x) & (2**34 - 1), int(wv), int(rv)))
+    for x in sig_x.tolist():
+        w, y = wgt_spec.sigmoid(x)
+        lines.append("S %09x %06x %08x 0 0" % (x & (2**34 - 1), w, y & 0xFFFFFFFF))
+    for x in tail_x.tolist():
+        terms = wgt_spec.tail(x)
+        lines.append("T %09x %08x %04x %08x %02x" % (
+            x & (2**34 - 1), wgt_spec.r32(terms["e1"]), terms["r"], wgt_spec.r32(terms["e2"]),
+            terms["q"]))
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "wfunc.txt").write_text("\n".join(lines) + "\n")
     print("%d sigmoid and %d tail arguments" % (sig_x.size, tail_x.size))
