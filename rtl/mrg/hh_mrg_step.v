@@ -11,7 +11,7 @@ module hh_mrg_step (
     output reg        res_copy,    // x > 11: the result is b
     output reg        res_hold,    // x < -20: the result is a
     output reg [31:0] res_lnw,
-    output reg [31:0] res_w,
+    output     [31:0] res_w,
     output reg [31:0] res_omw
 );
 
@@ -170,6 +170,9 @@ module hh_mrg_step (
   reg [31:0] w_s8;
   reg [31:0] omw_s8;
 
+  reg tail_s9;
+  reg [31:0] w_s9;
+
   always @(posedge clk) begin
     copy_s8  <= copy_s7;
     hold_s8  <= hold_s7;
@@ -180,8 +183,12 @@ module hh_mrg_step (
     res_copy <= copy_s8;
     res_hold <= hold_s8;
     res_lnw  <= lnw_s8;
-    res_w    <= tail_s8 ? tail_w : w_s8;
+    tail_s9  <= tail_s8;
+    w_s9     <= w_s8;
     res_omw  <= omw_s8;
   end
+
+  // The adder's result register is the last stage of the tail weight.
+  assign res_w = tail_s9 ? tail_w : w_s9;
 
 endmodule

@@ -327,15 +327,66 @@ def write_wfunc(out_dir, seed):
     print("%d sigmoid and %d tail arguments" % (sig_x.size, tail_x.size))
 
 
+def write_mrg_step(out_dir, seed):
+    """Merge-step operands at both ends of the tail band and at random, with the expected result."""
+    rng = np.random.default_rng(seed)
+    one = wgt_spec.ONE
+    operands = []
+
+    # x = X(b_s - a_s) + a_L - b_L lands exactly on the target, with b_s - a_s = k 2^-24
+    targets = [-6 * one + d for d in (0, -1, 1, -2, -255, -256, -257, -(1 << 20))]
+    targets += [-20 * one + d for d in (0, 1, -1, 2, 255, 256, 257, 1 << 20)]
+    targets += [11 * one, 11 * one + 1]
+    targets += [int(v) for v in rng.integers(-6 * one - (1 << 22), -6 * one, 40)]
+    targets += [int(v) for v in rng.integers(-20 * one, -20 * one + (1 << 22), 40)]
+    targets += [int(v) for v in rng.integers(-20 * one, -6 * one, 200)]
+    for target in targets:
+        k = int(rng.integers(-(1 << 20), 1 << 20))
+        b_l = -int(rng.integers(0, 40 * one))
+        a_l = target - k + b_l
+        if not wgt_spec.L_MIN <= a_l <= 0:
+            b_l, a_l = b_l - a_l, 0
+        a_s = float(rng.choice([0.0, 1.0, -3.0, 17.5]))
+        operands.append((a_s, a_l, a_s + k / one, b_l))
+
+    # ln w of the result at the lower limit of format L
+    for target in (-7 * one, -19 * one, -one):
+        operands.append((0.0, target, 0.0, wgt_spec.L_MIN + 3))
+    for _ in range(300):
+        operands.append((float(rng.uniform(-30, 30)), -int(rng.integers(0, 60 * one)),
+                         float(rng.uniform(-30, 30)), -int(rng.integers(0, 60 * one))))
+
+    lines = []
+    for a_s, a_l, b_s, b_l in operands:
+        a_bits = wgt_spec.float_bits(a_s)
+        b_bits = wgt_spec.float_bits(b_s)
+        x = wgt_spec.x_of(wgt_spec.difference(b_bits, a_bits)) + a_l - b_l
+        region, w, omw, lns = wgt_spec.weights(x)
+        if region == wgt_spec.TAKE:
+            case, lnw, w, omw = 1, 0, 0, 0
+        elif region == wgt_spec.DROP:
+            case, lnw, w, omw = 2, 0, 0, 0
+        else:
+            case, lnw = 0, max(wgt_spec.L_MIN, min(wgt_spec.L_MAX, b_l + lns))
+        lines.append("%08x %08x %08x %08x %x %08x %08x %08x" % (
+            a_bits, a_l & 0xFFFFFFFF, b_bits, b_l & 0xFFFFFFFF, case, lnw & 0xFFFFFFFF, w, omw))
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "mrg_step.txt").write_text("\n".join(lines) + "\n")
+    print("%d merge steps" % len(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=str(ROOT / "build" / "arith" / "wgt"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--from-model", help="vector file written by dv/model/wgt_vectors.py")
     parser.add_argument("--wfunc", action="store_true", help="arguments for tb_wfunc.sv")
+    parser.add_argument("--mrg-step", action="store_true", help="operands for tb_mrg_step.sv")
     args = parser.parse_args()
     if args.wfunc:
         write_wfunc(pathlib.Path(args.out), args.seed)
+    elif args.mrg_step:
+        write_mrg_step(pathlib.Path(args.out), args.seed)
     elif args.from_model:
         convert(args.from_model, pathlib.Path(args.out))
     else:
