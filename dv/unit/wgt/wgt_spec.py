@@ -1,8 +1,4 @@
-"""Weight items of a pass, computed row by row from the rules of the arithmetic note.
-
-The unit bench takes its expected values from here rather than from the reference
-model, so that the two are written apart. Exact values are held as fractions.
-"""
+"""Weight items of a pass, row by row in exact fractions, from the arithmetic note."""
 
 import pathlib
 import struct
@@ -29,7 +25,6 @@ LOG2E_Q20 = 1512775
 
 FP32_MAX_BITS = 0x7F7FFFFF
 FP32_ONE_BITS = 0x3F800000
-FP32_NAN_BITS = 0x7FC00000
 
 OP_HOLD = P["OP_HOLD"]
 OP_UPDATE = P["OP_UPDATE"]
