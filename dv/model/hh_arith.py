@@ -42,12 +42,19 @@ SIG_TABLE, EXP2_TABLE = (np.array(table, dtype=np.int64)
 # R32 ROUNDING
 
 
+def limit(values, low, high):
+    """np.clip without its per-call overhead, which dominated the weight loop."""
+    return np.minimum(np.maximum(values, low), high)
+
+
 def r32(exact):
     """R32 of values whose exact result is held in float64 (exactly or rounded to odd)."""
     exact = np.asarray(exact, dtype=np.float64)
     with np.errstate(over="ignore", invalid="ignore"):
         result = exact.astype(np.float32)
     magnitude = np.abs(exact)
+    if not (magnitude < FP32_TINY).any() and not np.isinf(result).any():
+        return result
     result = np.where(np.isinf(result) & ~np.isinf(exact),
                       np.copysign(np.float32(FP32_MAX), exact).astype(np.float32), result)
     tiny = np.copysign(np.float32(FP32_TINY), exact).astype(np.float32)
@@ -140,15 +147,15 @@ def scores(q_raw, k_raw, dtype, k_scale_bits, smscale_bits):
 
 def x_of(d_value):
     """X(D): RNE(D 2^24) limited to +-128."""
-    limited = np.clip(f64(d_value), -129.0, 129.0)
-    return np.clip(np.rint(limited * ONE_FIX).astype(np.int64), -X_LIMIT, X_LIMIT)
+    limited = limit(f64(d_value), -129.0, 129.0)
+    return limit(np.rint(limited * ONE_FIX).astype(np.int64), -X_LIMIT, X_LIMIT)
 
 
 def sigmoid_units(x):
     """W (format W) and Y (format L) for -6 <= x <= 11."""
     x = np.asarray(x, dtype=np.int64)
     seg = (x >> 20) + 96
-    seg = np.clip(seg, 0, SIG_TABLE.shape[0] - 1)
+    seg = limit(seg, 0, SIG_TABLE.shape[0] - 1)
     dx = (x >> 4) & 0xFFFF
     entry = SIG_TABLE[seg]
     w = entry[..., 0] + ((entry[..., 1] * dx + (1 << 13)) >> 14)
@@ -162,11 +169,11 @@ def exp_tail(x):
     t = ((x >> 8) * LOG2E_Q20) >> 20
     n = t >> 16
     f = t & 0xFFFF
-    entry = EXP2_TABLE[np.clip(f >> 10, 0, EXP2_TABLE.shape[0] - 1)]
+    entry = EXP2_TABLE[limit(f >> 10, 0, EXP2_TABLE.shape[0] - 1)]
     m = entry[..., 0] + ((entry[..., 1] * (f & 0x3FF) + (1 << 7)) >> 8)
     w = (m.astype(np.float64) * np.exp2((n - 23).astype(np.float64))).astype(np.float32)
     shift = -(n + 1)  # R = RNE(m / 2^shift), shift 8 to 28
-    shift = np.clip(shift, 1, 62)
+    shift = limit(shift, 1, 62)
     quotient = m >> shift
     remainder = m - (quotient << shift)
     half = np.int64(1) << (shift - 1)
@@ -226,7 +233,7 @@ def merge_decision(a_s, a_l, a_empty, b_s, b_l, b_empty):
     """Case, w, 1 - w and result L of merging b into a, per row."""
     x = x_of(sub(b_s, a_s)) + a_l - b_l
     region, w, omw, y = weights(x)
-    new_l = np.clip(b_l + y, L_MIN, L_MAX)
+    new_l = limit(b_l + y, L_MIN, L_MAX)
     use_b = ~b_empty & (a_empty | (region == 3))
     mix = ~a_empty & ~b_empty & ((region == 1) | (region == 2))
     return use_b, mix, w, omw, new_l
