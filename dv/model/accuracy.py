@@ -1,21 +1,43 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import sys
+import time
+import types
 
-import numpy as np
-import onnx
-import onnxruntime
-from onnx import TensorProto, helper
+# One BLAS thread: the products here are small, and idle BLAS threads spinning on a busy
+# machine made a single 8 x 16K by 16K x 128 product take seconds.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 
-import hh_fp as fp
-import hh_model as model
-from gen_case import FP8, INT8, BF16, CaseBuilder
-from hh_params import P
+import numpy as np  # noqa: E402
+import onnx  # noqa: E402
+import onnxruntime  # noqa: E402
+from onnx import TensorProto, helper  # noqa: E402
+
+import hh_arith as arith  # noqa: E402
+import hh_fp as fp  # noqa: E402
+import hh_model as model  # noqa: E402
+from gen_case import FP8, INT8, BF16, CaseBuilder  # noqa: E402
+from hh_params import P  # noqa: E402
 
 TARGET_P999 = 2.0 ** -9
 TARGET_MAX = 2.0 ** -7
 DTYPE_NAMES = {FP8: "fp8", INT8: "int8", BF16: "bf16"}
 FP32_MAX = float(np.finfo(np.float32).max)
+TARGET_NAMES = ("whole_f64", "whole_ort", "split_f64", "split_ort")
+CACHES = {
+    "bf16": (BF16, P["SMODE_NONE"]),
+    "fp8": (FP8, P["SMODE_HEAD"]),
+    "fp8/tok": (FP8, P["SMODE_TOKEN"]),
+    "int8": (INT8, P["SMODE_HEAD"]),
+    "int8/tok": (INT8, P["SMODE_TOKEN"]),
+}
+
+# Scores of the tail case rise by TAIL_SLOPE per key of a substream, just under
+# ln(1 + e^-6) = 0.002476, where the argument of every key settles just below -6. The rows
+# scale it by TAIL_FACTORS, which are exact in BF16.
+TAIL_SLOPE = 0.0024
+TAIL_FACTORS = np.array([0.75, 0.8125, 0.875, 0.9375, 1.0, 1.03125, 1.0625, 1.25])
 
 # REFERENCES
 
@@ -119,7 +141,19 @@ def pass_inputs(case, result, job_pass):
         return rows, q, k * k_scale[:, None], v * v_scale[:, None], scale, attend
 
 
-# SWEEP
+# CONTEXTS
+
+
+def score_scale(case, desc, spread):
+    """Softmax scale that makes the median row's scores span about spread."""
+    if spread == 0:
+        return np.float32(0)
+    widths = []
+    for job_pass in model.job_passes(desc):
+        _, q, k, _, _, _ = pass_inputs(case, types.SimpleNamespace(desc=desc), job_pass)
+        logits = q @ k.T
+        widths.append(np.median(logits.max(axis=1) - logits.min(axis=1)))
+    return np.float32(spread / max(np.median(widths), 1e-30))
 
 
 def spread_case(dtype, length, spread, seed, heads=1, group=8, splits=4, ordered=False, d=128):
@@ -133,84 +167,223 @@ def spread_case(dtype, length, spread, seed, heads=1, group=8, splits=4, ordered
         values = ramp * {FP8: 400.0, INT8: 120.0, BF16: 1.0}[dtype]
     seq = case.add_sequence(length, 16, dtype, d, heads=heads, values=values)
     decode = case.job(seq, group=group, kvheads=heads, smscale=1.0)
-    case.submit(decode)
     pages = -(-length // 16)
     partition = case.job(seq, opcode=P["JOB_PARTITION"], group=group, kvheads=heads,
                          smscale=1.0, part_pages=pages, part_count=1)
     split = case.job(seq, opcode=P["JOB_PARTITION"], group=group, kvheads=heads,
                      smscale=1.0, part_pages=-(-pages // splits), part_count=splits)
-    for twin in (partition, split):
-        twin.q_addr = decode.q_addr
-        twin.aux_addr = decode.aux_addr
-        case.submit(twin)
+    scale = int(fp.f32_bits(score_scale(case, decode, spread)))
+    for desc in (decode, partition, split):
+        desc.q_addr = decode.q_addr
+        desc.aux_addr = decode.aux_addr
+        desc.smscale = scale
+        case.submit(desc)
     case.submit(case.merge_job(split))
-
-    # Set the softmax scale from the raw scores so that each row spans about the spread.
-    results = model.run_ring([desc.pack() for desc in case.descs], case.regs, case.mem.copy())
-    widths = []
-    for job_pass, _ in results[0].rows:
-        _, q, k, _, _, attend = pass_inputs(case, results[0], job_pass)
-        logits = q @ k.T
-        widths.append(np.median(logits.max(axis=1) - logits.min(axis=1)))
-    scale = np.float32(spread / max(np.median(widths), 1e-30))
-    if spread == 0:
-        scale = np.float32(0)
-    for desc in case.descs[:3]:
-        desc.smscale = int(fp.f32_bits(scale))
     case.run()
     return case
 
 
+def context_case(cache, length, d, seed, spread=None, keys=None, values=None, queries=None,
+                 splits=4, group=8):
+    """One KV head's context as a single partition and split into partitions, each followed
+    by its merge job. The single partition holds the FP32 result and its merge writes the
+    BF16 output, so that no decode job repeats the pass."""
+    dtype, smode = CACHES[cache]
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(length, 16, dtype, d, smode=smode, keys=keys, values=values)
+    pages = -(-length // 16)
+    whole = case.job(seq, opcode=P["JOB_PARTITION"], group=group, smode=smode, smscale=1.0,
+                     part_pages=pages, part_count=1)
+    if queries is not None:
+        case.mem.write(whole.q_addr, fp.encode_elements(queries, BF16))
+    split = case.job(seq, opcode=P["JOB_PARTITION"], group=group, smode=smode, smscale=1.0,
+                     part_pages=-(-pages // splits), part_count=splits)
+    split.q_addr = whole.q_addr
+    split.aux_addr = whole.aux_addr
+    if spread is not None:
+        scale = int(fp.f32_bits(score_scale(case, whole, spread)))
+        whole.smscale = split.smscale = scale
+    for desc in (whole, split):
+        case.submit(desc)
+        case.submit(case.merge_job(desc))
+    case.run()
+    return case
+
+
+# ERRORS
+
+
+def figure(errors):
+    """99.9th percentile and largest error."""
+    values = np.ravel(errors)
+    return np.percentile(values, 99.9), values.max()
+
+
+def within_target(figures, names=TARGET_NAMES):
+    return all(figures[name][0] <= TARGET_P999 and figures[name][1] <= TARGET_MAX
+               for name in names)
+
+
+def result_errors(case, result, job_pass, outputs):
+    """Errors of each named result [rows, d] against both references, as fractions of the
+    head's largest abs(V)."""
+    rows, q, k, v, scale, attend = pass_inputs(case, result, job_pass)
+    references = {"f64": attention_f64(q, k, v, scale, attend),
+                  "ort": attention_ort(q, k, v, scale, attend)}
+    vmax = np.abs(v).max()
+    errors = {}
+    for name, values in outputs.items():
+        for reference_name, reference in references.items():
+            errors[f"{name}_{reference_name}"] = (
+                np.abs(values[rows].astype(np.float64) - reference) / vmax)
+    return errors
+
+
 def measure(case):
+    """Figures of a spread case: the partition's FP32 result, the merged split and the
+    decode's BF16 output, and the count of BF16 words that are not the RNE of FP32."""
     decode, partition, _, merge = case.results
-    d = decode.desc.head_dim
-    errors = {"fp32_f64": [], "fp32_ort": [], "split_f64": [], "bf16_f64": [], "bf16_ort": []}
+    parts = {}
     rounding_mismatch = 0
     for (job_pass, state_out), (_, state_part), (_, state_split) in zip(
             decode.rows, partition.rows, merge.rows):
-        rows, q, k, v, scale, attend = pass_inputs(case, decode, job_pass)
-        reference = attention_f64(q, k, v, scale, attend)
-        onnx_reference = attention_ort(q, k, v, scale, attend)
-        vmax = np.abs(v).max()
-        fp32 = state_part.o[rows].astype(np.float64)
-        bf16_bits = np.stack([model.arith.output_row(state_out, r) for r in rows])
-        rounding_mismatch += int((fp.f32_to_bf16_bits(state_part.o[rows]) != bf16_bits).sum())
-        bf16 = fp.bf16_bits_to_f32(bf16_bits).astype(np.float64)
-        errors["fp32_f64"].append(np.abs(fp32 - reference).ravel() / vmax)
-        errors["fp32_ort"].append(np.abs(fp32 - onnx_reference).ravel() / vmax)
-        split = state_split.o[rows].astype(np.float64)
-        errors["split_f64"].append(np.abs(split - reference).ravel() / vmax)
-        errors["bf16_f64"].append(np.abs(bf16 - reference).ravel() / vmax)
-        errors["bf16_ort"].append(np.abs(bf16 - onnx_reference).ravel() / vmax)
-    figures = {}
-    for name, parts in errors.items():
-        values = np.concatenate(parts)
-        figures[name] = (np.percentile(values, 99.9), values.max())
-    return figures, rounding_mismatch, d
+        rows = np.flatnonzero(job_pass.rows)
+        bf16_bits = np.zeros(state_out.o.shape, np.uint16)
+        bf16_bits[rows] = np.stack([arith.output_row(state_out, r) for r in rows])
+        rounding_mismatch += int((fp.f32_to_bf16_bits(state_part.o[rows]) != bf16_bits[rows])
+                                 .sum())
+        outputs = {"whole": state_part.o, "split": state_split.o,
+                   "bf16": fp.bf16_bits_to_f32(bf16_bits)}
+        for name, errors in result_errors(case, decode, job_pass, outputs).items():
+            parts.setdefault(name, []).append(errors)
+    figures = {name: figure(np.concatenate(values)) for name, values in parts.items()}
+    return figures, rounding_mismatch
 
 
-def within_target(figures):
-    worst = [figures["fp32_f64"], figures["fp32_ort"], figures["split_f64"]]
-    return all(p <= TARGET_P999 and m <= TARGET_MAX for p, m in worst)
+def context_errors(case):
+    """Errors [rows, d] of a context case: FP32 whole and split, and the BF16 output."""
+    whole, whole_merge, _, split_merge = case.results
+    (job_pass, state_whole), = whole.rows
+    (_, state_out), = whole_merge.rows
+    (_, state_split), = split_merge.rows
+    rows = np.flatnonzero(job_pass.rows)
+    bf16_bits = np.zeros(state_out.o.shape, np.uint16)
+    bf16_bits[rows] = np.stack([arith.output_row(state_out, r) for r in rows])
+    outputs = {"whole": state_whole.o, "split": state_split.o,
+               "bf16": fp.bf16_bits_to_f32(bf16_bits)}
+    return result_errors(case, whole, job_pass, outputs)
+
+
+# REPORT
+
+COLUMNS = ("whole_f64", "whole_ort", "split_f64", "split_ort", "bf16_f64")
+
+
+def table_header(*labels):
+    names = " ".join(f"{label:>{width}}" for label, width in labels)
+    figures = " ".join(f"{name.replace('_', ' '):>21}" for name in COLUMNS)
+    print(f"{names} {figures}")
+
+
+def table_row(cells, figures, note=""):
+    values = " ".join(f"{figures[name][0]:10.3e} {figures[name][1]:10.3e}" for name in COLUMNS)
+    print(f"{cells} {values}{note}")
+
+
+# SWEEP
 
 
 def run_sweep(lengths, spreads, dtypes, seed, ordered=False, d=128):
     failures = 0
-    print(f"d = {d}, G = 8, one KV head, seed {seed}{', V ordered' if ordered else ''}")
-    header = ("dtype", "keys", "spread", "fp32 p99.9", "fp32 max", "ort p99.9", "ort max",
-              "split p99.9", "split max", "bf16 p99.9", "bf16 max", "rne")
-    print(("{:>5} {:>6} {:>6}" + " {:>11}" * 8 + " {:>4}").format(*header))
+    print(f"d = {d}, G = 8, one KV head, seed {seed}{', V ordered' if ordered else ''}, "
+          "p99.9 and max per column")
+    table_header(("dtype", 5), ("keys", 6), ("spread", 6), ("rne", 4))
     for dtype in dtypes:
         for length in lengths:
             for spread in spreads:
                 case = spread_case(dtype, length, spread, seed, ordered=ordered, d=d)
-                figures, mismatch, _ = measure(case)
+                figures, mismatch = measure(case)
                 ok = within_target(figures) and mismatch == 0
                 failures += not ok
-                print(("{:>5} {:>6} {:>6}" + " {:11.3e}" * 8 + " {:>4}{}").format(
-                    DTYPE_NAMES[dtype], length, spread, *figures["fp32_f64"],
-                    *figures["fp32_ort"], *figures["split_f64"], *figures["bf16_f64"], mismatch,
-                    "" if ok else "  FAIL"))
+                table_row(f"{DTYPE_NAMES[dtype]:>5} {length:>6} {spread:>6g} {mismatch:>4}",
+                          figures, "" if ok else "  FAIL")
+    return failures
+
+
+# DOMAIN AT 16K
+
+
+def domain_configs(full=False):
+    """(cache, d, spread) of the 16K sweep. Unless full, each cache type runs every d and
+    every spread once in a Latin square, 15 of the 45 combinations."""
+    spreads = (10.0, 20.0, 40.0)
+    dims = (64, 128, 256)
+    configs = []
+    for index, cache in enumerate(CACHES):
+        for offset, spread in enumerate(spreads):
+            if full:
+                configs += [(cache, d, spread) for d in dims]
+            else:
+                configs.append((cache, dims[(index + offset) % 3], spread))
+    return configs
+
+
+def run_domain(configs, length, seed):
+    failures = 0
+    print(f"{length} keys, G = 8, one KV head, seed {seed}, whole and split into four "
+          "partitions, p99.9 and max per column")
+    table_header(("cache", 8), ("d", 4), ("spread", 6))
+    for cache, d, spread in configs:
+        case = context_case(cache, length, d, seed, spread=spread)
+        errors = context_errors(case)
+        figures = {name: figure(values) for name, values in errors.items()}
+        ok = within_target(figures)
+        failures += not ok
+        table_row(f"{cache:>8} {d:>4} {spread:>6g}", figures, "" if ok else "  FAIL")
+    return failures
+
+
+# EXPONENTIAL TAIL
+
+
+def tail_case(d, length=16384, seed=9):
+    """BF16 context whose scores rise by TAIL_SLOPE per key of a substream (times the row's
+    factor), so that the argument settles just below TAIL_X, and whose V changes sign in
+    blocks of 100 to 800 keys, a different block and phase on every lane."""
+    subs = arith.substreams(d)
+    rng = np.random.default_rng(seed)
+    scores = TAIL_SLOPE * (np.arange(length) - length // 2) / subs
+    keys = np.zeros((1, length, d))
+
+    # Three BF16 terms carry the score to about 2^-27 of its size.
+    rest = scores
+    for j in range(3):
+        keys[0, :, j] = fp.element_values(fp.encode_elements(rest, BF16), BF16)
+        rest = rest - keys[0, :, j]
+    queries = np.zeros((TAIL_FACTORS.size, d))
+    queries[:, :3] = TAIL_FACTORS[:, None]
+    block = rng.integers(100, 801, d)
+    phase = rng.integers(0, 800, d)
+    sign = ((np.arange(length)[:, None] + phase) // block) % 2
+    values = np.where(sign == 0, 1.0, -1.0)[None]
+    return context_case("bf16", length, d, seed, keys=keys, values=values, queries=queries)
+
+
+def run_tail(dims, length, seed):
+    failures = 0
+    print(f"exponential tail, {length} keys, BF16, V = +-1 in blocks, seed {seed}, one row per "
+          "slope, p99.9 and max per column")
+    table_header(("d", 4), ("S", 2), ("slope", 8), ("spread", 6))
+    for d in dims:
+        subs = arith.substreams(d)
+        errors = context_errors(tail_case(d, length, seed))
+        for row, factor in enumerate(TAIL_FACTORS):
+            figures = {name: figure(values[row]) for name, values in errors.items()}
+            slope = TAIL_SLOPE * factor
+            ok = within_target(figures)
+            failures += not ok
+            table_row(f"{d:>4} {subs:>2} {slope:>8.6f} {slope * (length - 1) / subs:>6.1f}",
+                      figures, "" if ok else "  FAIL")
     return failures
 
 
@@ -288,13 +461,29 @@ def main(argv=None):
     parser.add_argument("--ordered", action="store_true",
                         help="V rising along the context instead of random")
     parser.add_argument("--head-dim", type=int, default=128, choices=[64, 128, 256])
-    parser.add_argument("--no-directed", action="store_true", help="leave out the directed cases")
+    parser.add_argument("--domain-length", type=int, default=16384)
+    parser.add_argument("--full-domain", action="store_true",
+                        help="every cache type, d and spread at the domain length")
+    parser.add_argument("--skip", nargs="*", default=[],
+                        choices=["sweep", "domain", "tail", "directed"],
+                        help="parts to leave out")
     args = parser.parse_args(argv)
     names = {name: code for code, name in DTYPE_NAMES.items()}
-    failures = run_sweep(args.lengths, args.spreads, [names[n] for n in args.dtypes], args.seed,
-                         args.ordered, args.head_dim)
-    if not args.no_directed:
-        failures += run_directed()
+    parts = {
+        "sweep": lambda: run_sweep(args.lengths, args.spreads, [names[n] for n in args.dtypes],
+                                   args.seed, args.ordered, args.head_dim),
+        "domain": lambda: run_domain(domain_configs(args.full_domain), args.domain_length,
+                                     args.seed),
+        "tail": lambda: run_tail((128, 256), args.domain_length, args.seed),
+        "directed": run_directed,
+    }
+    failures = 0
+    for name, run in parts.items():
+        if name in args.skip:
+            continue
+        start = time.process_time()
+        failures += run()
+        print(f"{name}: {time.process_time() - start:.0f} s of CPU time\n")
     print(f"targets: p99.9 <= {TARGET_P999:.3e}, max <= {TARGET_MAX:.3e} of max |V| "
           f"for the FP32 result, whole and split; {failures} configurations missed")
     return 1 if failures else 0

@@ -336,11 +336,12 @@ def test_scenario_within_target(name):
 
 
 def test_accuracy_targets_can_fail():
-    good = {name: (2.0 ** -10, 2.0 ** -8) for name in ("fp32_f64", "fp32_ort", "split_f64")}
+    good = {name: (2.0 ** -10, 2.0 ** -8) for name in accuracy.TARGET_NAMES}
     assert accuracy.within_target(good)
-    assert not accuracy.within_target(dict(good, fp32_f64=(2.0 ** -8.9, 2.0 ** -8)))
-    assert not accuracy.within_target(dict(good, fp32_ort=(2.0 ** -10, 2.0 ** -6.9)))
+    assert not accuracy.within_target(dict(good, whole_f64=(2.0 ** -8.9, 2.0 ** -8)))
+    assert not accuracy.within_target(dict(good, whole_ort=(2.0 ** -10, 2.0 ** -6.9)))
     assert not accuracy.within_target(dict(good, split_f64=(2.0 ** -8, 2.0 ** -8)))
+    assert not accuracy.within_target(dict(good, split_ort=(2.0 ** -8.5, 2.0 ** -8)))
 
 
 def test_references_agree():
