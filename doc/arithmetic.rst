@@ -155,20 +155,42 @@ Sigmoid and log-sigmoid
   41,470 ≤ W ≤ 2^24 − 1 and Y < 0 for every x.
 
 Exponential tail
-  For −20 ≤ x < −6 the sigmoid is not evaluated. The key keeps its mass with
-  w = e^x, computed as 2 to the power x · log2 e:
+  For −20 ≤ x < −6 the sigmoid is not evaluated. We take σ(x) and ln σ(x)
+  from their series in e^x, to the second order:
 
-  - t = ((x >> 8) · 1512775) >> 20, where 1512775 is log2 e · 2^20 rounded
-  - n = t >> 16 (−29 to −9) and f = t mod 2^16
+  - w = e^x − e^(2x)
+  - ln w = x − e^x + e^(2x) / 2
+
+  Both exponentials are powers of two of an integer t with 16 fraction bits,
+  and one set of steps turns t into the values n, m, e and P:
+
+  - n = t >> 16 and f = t mod 2^16
   - m = exp2_base[f >> 10] + ((exp2_slope[f >> 10] · (f mod 2^10) + 2^7) >> 8),
     with 2^23 ≤ m < 2^24 (64 segments, from the same generator)
-  - w is the FP32 value with sign 0, biased exponent n + 127 and fraction
-    m − 2^23, that is m · 2^(n − 23), exact
-  - R = RNE(m · 2^(n + 1)), w in format W (below 2^15.4)
-  - ln w = x − R
+  - e = m · 2^(n − 23) stands for 2^(t / 2^16) and is an FP32 value exactly
+    (sign 0, biased exponent n + 127, fraction m − 2^23)
+  - P = RNE(m · 2^(n + 1)), which is e in format W
 
-  The table is centred on the mean truncation of t, so the error of w has no
-  bias.
+  The tail applies these steps to two arguments:
+
+  ============= ================================== ================ ==========
+  value         t                                  results          n
+  ============= ================================== ================ ==========
+  e^x           t1 = ((x >> 8) · 1512775) >> 20    n1, m1, e1, R    −29 to −9
+  e^(2x) / 2    t2 = 2 · t1 − 2^16                 n2, m2, e2, Q    −59 to −19
+  ============= ================================== ================ ==========
+
+  1512775 is log2 e · 2^20 rounded. R is at most 41,586 (below 2^15.4), Q is
+  at most 52, and R ≥ 2Q holds for every x of the band. The results are:
+
+  - w = R32(e1 − 2 · e2), one rounding of the exact difference (2 · e2 is
+    the FP32 value with biased exponent n2 + 128 and fraction m2 − 2^23)
+  - 1 − w, carried as (2^24 − R + 2Q) · 2^−24, which is exact
+  - ln w = x − R + Q, exact in format L
+
+  The table is centred on the mean truncation of t1, so the error of e^x has
+  no bias. t2 doubles that truncation, which moves Q by less than 0.001 of its
+  last bit.
 
 Key update
   Each row of a key item takes the first case that applies:
@@ -181,7 +203,7 @@ Key update
   3  substream empty                        TAKE      s_i, L = 0, not empty
   4  x > 11                                 TAKE      s_i, L = 0
   5  −6 ≤ x ≤ 11                            UPDATE    s_i, L = Y
-  6  −20 ≤ x < −6                           UPDATE    s_i, L = x − R
+  6  −20 ≤ x < −6                           UPDATE    s_i, L = x − R + Q
   7  x < −20                                HOLD      none (dropped)
   == ====================================== ========= =========================
 
@@ -192,14 +214,14 @@ Weight item
   For a key the item carries, per row, the op of the table above, the row's
   attend bit as received, and w and 1 − w as FP32 words:
 
-  ======================== ====================== ==========================
+  ======================== ====================== ===============================
   row                      w                      1 − w
-  ======================== ====================== ==========================
+  ======================== ====================== ===============================
   HOLD                     +0                     1.0
   TAKE                     1.0                    +0
   UPDATE, sigmoid          W · 2^−24 (exact)      (2^24 − W) · 2^−24 (exact)
-  UPDATE, tail             m · 2^(n − 23)         (2^24 − R) · 2^−24 (exact)
-  ======================== ====================== ==========================
+  UPDATE, tail             R32(e1 − 2 · e2)       (2^24 − R + 2Q) · 2^−24 (exact)
+  ======================== ====================== ===============================
 
   ``wgt_sub`` is i mod S and ``wgt_sub_b`` is 0. START and JOB_END items carry
   zero in every field but kind and tag.
@@ -242,8 +264,8 @@ and MERGE pair above. The first case that applies decides:
 3  x > 11                                 b
 4  −6 ≤ x ≤ 11                            s = s_b, L = sat(L_b + Y), o merged
                                           with w = W · 2^−24
-5  −20 ≤ x < −6                           s = s_b, L = sat(L_b + x − R),
-                                          o merged with the tail w
+5  −20 ≤ x < −6                           s = s_b, L = sat(L_b + x − R + Q),
+                                          o merged with the tail w and 1 − w
 6  x < −20                                a
 == ====================================== ====================================
 
@@ -352,18 +374,27 @@ the tables are those that ``scripts/gen_pwl_tables.py`` prints.
   to 1.0e−4 over the x = −ln i of a flat 4,096-key substream. Width 1/8 would
   give four times both figures, and width 1/32 would double the table for a
   gain that the rest of the budget cannot use.
-- Tail. w has a relative error below 2.3e−5 (2^−15.4) against e^x, with no
-  bias. Against the σ(x) that the recurrence needs, e^x is too large by the
-  factor 1 + e^x, up to 0.25 % at x = −6 and always in the same direction,
-  and ln w = x − w differs from ln σ(x) by about w^2 / 2. Both shift the
-  weight of the keys before the tail against those in it. With equal scores
-  and V stepping from −1 to +1 just after a substream's keys enter the tail
-  (2,800 keys), a float64 model of the tail rule alone gives 2^−9.9 of the
-  largest abs(V), most of it from the weight bias (2^−12.7 with the bias
-  removed). The tail therefore takes about half of the 2^−9 bound in that
-  case, and far less for random V. A corrected tail weight w = e^x (1 − e^x)
-  would remove the bias at the cost of a product in the weight path, and we
-  do not take it now.
+- Tail. The series leave out e^(3x) of w and e^(3x) / 3 of ln w, so w is low
+  by e^(2x) relative and ln w high by e^(3x) / 3, at most 6.1e−6 and 5.1e−9
+  at x = −6. The table adds a relative error below 2.3e−5 (2^−15.4) to e^x
+  with no bias, and R and Q add half a unit of format W each. We evaluated
+  the rules of the tail in float64 at every x >> 8 of the band, with random
+  low bits. Against σ(x), w errs by at most 2.6e−5 (2^−15.2) relative, and
+  ln w errs by at most 9.8e−8 (2^−23.3) against ln σ(x). A first-order tail
+  (w = e^x, ln w = x − R) errs by up to 2.5e−3 and 3.1e−6, always in the same
+  direction. w and the carried 1 − w add up to 1 within 1.5 · 2^−24, and
+  their mean departure is 0.003 · 2^−24, so the output is not pulled either
+  way.
+- Tail in a long flat row. An error of ln w stays in λ, and a weight that is
+  too large shifts the output toward later keys. We ran the recurrence of one
+  substream in float64 with equal scores, so that key i sees x = −ln(i − 1)
+  and the tail starts at key 405, and with V = −1 before that key and +1 from
+  it on. Over the first 16,384 keys the largest error of o against the exact
+  mean is 2^−18.2 with the tables and roundings of this note (o updated in
+  float64 without rounding). With exact σ and ln σ above −6 and the tail
+  series alone it is 2^−18.8, where a first-order tail gives 2^−9.9 (near
+  key 730, about 2,900 keys of a row at S = 4). In that run the error of ln w at
+  key 16,384 is 4.9e−8, against 1.1e−4 for the first-order tail.
 - Take. A key with x > 11 drops the earlier mass of its substream, at most
   e^−11 (2^−15.9) of it.
 - Drop. A dropped key holds at most σ(−20) = 2.1e−9 of its substream's sum,
@@ -422,6 +453,6 @@ Clipped merge argument
   TAKE with L = 0. The merge (0, 1) has D = R32(−FP32_MAX − 40) = −FP32_MAX,
   X(D) = −128, x = −128, case 6, so substream 0 is kept. The merge (2, 3)
   is case 1. The merge (0, 2) has D = −20 and x = −20, which is the tail
-  (case 5): t = −28.854, w = 2.06e−9, R = 0, so the result keeps s = 20 and
-  L = −20 (λ = 40), and o = R32(v0 · (1 − w) + R32(v2 · w)), which is v0 to
-  FP32 precision. Storing x as ln w would have given v2.
+  (case 5): t1 = −28.854 · 2^16, w = 2.06e−9, R = 0 and Q = 0, so the result
+  keeps s = 20 and L = −20 (λ = 40), and o = R32(v0 · (1 − w) + R32(v2 · w)),
+  which is v0 to FP32 precision. Storing x as ln w would have given v2.
