@@ -163,22 +163,29 @@ def sigmoid_units(x):
     return w, y
 
 
-def exp_tail(x):
-    """(w FP32, R) of the exponential tail for -20 <= x < -6."""
-    x = np.asarray(x, dtype=np.int64)
-    t = ((x >> 8) * LOG2E_Q20) >> 20
+def exp2_steps(t):
+    """e = 2^(t / 2^16) as float64 (an FP32 value exactly) and P, e in format W."""
     n = t >> 16
     f = t & 0xFFFF
     entry = EXP2_TABLE[limit(f >> 10, 0, EXP2_TABLE.shape[0] - 1)]
     m = entry[..., 0] + ((entry[..., 1] * (f & 0x3FF) + (1 << 7)) >> 8)
-    w = (m.astype(np.float64) * np.exp2((n - 23).astype(np.float64))).astype(np.float32)
-    shift = -(n + 1)  # R = RNE(m / 2^shift), shift 8 to 28
-    shift = limit(shift, 1, 62)
+    e = m.astype(np.float64) * np.exp2((n - 23).astype(np.float64))
+    shift = limit(-(n + 1), 1, 62)  # P = RNE(m / 2^shift), shift 8 to 58
     quotient = m >> shift
     remainder = m - (quotient << shift)
     half = np.int64(1) << (shift - 1)
     up = (remainder > half) | ((remainder == half) & ((quotient & 1) == 1))
-    return w, quotient + up
+    return e, quotient + up
+
+
+def exp_tail(x):
+    """(w FP32, R, Q) of the second-order exponential tail for -20 <= x < -6."""
+    x = np.asarray(x, dtype=np.int64)
+    t1 = ((x >> 8) * LOG2E_Q20) >> 20
+    t2 = 2 * t1 - (1 << 16)
+    e1, r = exp2_steps(t1)
+    e2, q = exp2_steps(t2)
+    return r32(sum_to_odd(e1, -2.0 * e2)), r, q
 
 
 def weights(x):
@@ -187,14 +194,14 @@ def weights(x):
     inside = (x >= TAIL_FIX) & (x <= TAKE_FIX)
     tail = (x >= DROP_FIX) & (x < TAIL_FIX)
     big_w, y = sigmoid_units(np.where(inside, x, 0))
-    tail_w, tail_r = exp_tail(np.where(tail, x, TAIL_FIX - 1))
+    tail_w, tail_r, tail_q = exp_tail(np.where(tail, x, TAIL_FIX - 1))
     region = np.where(x > TAKE_FIX, 3, np.where(inside, 1, np.where(tail, 2, 0)))
     w = np.where(region == 1, (big_w.astype(np.float64) / ONE_FIX).astype(np.float32),
                  np.where(region == 2, tail_w, np.where(region == 3, 1.0, 0.0)))
     omw = np.where(region == 1, (ONE_FIX - big_w) / ONE_FIX,
-                   np.where(region == 2, (ONE_FIX - tail_r) / ONE_FIX,
+                   np.where(region == 2, (ONE_FIX - tail_r + 2 * tail_q) / ONE_FIX,
                             np.where(region == 3, 0.0, 1.0)))
-    new_l = np.where(region == 1, y, np.where(region == 2, x - tail_r, 0))
+    new_l = np.where(region == 1, y, np.where(region == 2, x - tail_r + tail_q, 0))
     return region, w.astype(np.float32), omw.astype(np.float32), new_l.astype(np.int64)
 
 

@@ -631,11 +631,31 @@ def test_weight_units_match_table_evaluation():
     assert np.abs(y / 2.0 ** 24 - np.log(exact)).max() < 8.3e-5
     assert (w >= 41470).all() and (w < 1 << 24).all() and (y < 0).all()
     xt = np.arange(-20 << 24, -6 << 24, 3001, dtype=np.int64)
-    tail_w, tail_r = arith.exp_tail(xt)
-    n, m, r = gen_pwl_tables.eval_tail(xt, gen_pwl_tables.exp2_table())
-    assert np.array_equal(tail_r, r)
-    assert np.array_equal(tail_w.astype(np.float64), m * np.exp2(n - 23.0))
-    assert np.abs(tail_w / np.exp(xt / 2.0 ** 24) - 1).max() < 2.4e-5
+    tail_w, tail_r, tail_q = arith.exp_tail(xt)
+    exact = 1.0 / (1.0 + np.exp(-xt / 2.0 ** 24))
+    assert np.abs(tail_w / exact - 1).max() < 2.7e-5
+    assert np.abs((xt - tail_r + tail_q) / 2.0 ** 24 - np.log(exact)).max() < 1.3e-7
+    assert tail_r.max() <= 41586 and tail_q.max() <= 52 and (tail_r >= 2 * tail_q).all()
+    omw = ((1 << 24) - tail_r + 2 * tail_q) / 2.0 ** 24
+    assert np.abs(tail_w.astype(np.float64) + omw - 1).max() <= 1.5 * 2.0 ** -24
+
+
+@pytest.mark.parametrize("x", [(-6 << 24) - 1, (-6 << 24) - 256, (-6 << 24) - 257,
+                               -20 << 24, (-20 << 24) + 255, (-20 << 24) + 256])
+def test_tail_band_ends(x):
+    region, w, omw, new_l = arith.weights(np.array([x], np.int64))
+    case, scalar_w, scalar_omw, scalar_l = scalar_weights(x)
+    assert region[0] == 2 and case == "mix"
+    assert Fraction(float(w[0])) == scalar_w and Fraction(float(omw[0])) == scalar_omw
+    assert int(new_l[0]) == scalar_l
+    exact = 1.0 / (1.0 + np.exp(-x / 2.0 ** 24))
+    assert abs(float(w[0]) / exact - 1) < 2.7e-5
+    assert abs(int(new_l[0]) / 2.0 ** 24 - np.log(exact)) < 1.3e-7
+    if x >= -7 << 24:
+        _, r, q = arith.exp_tail(np.array([x], np.int64))
+        assert 41_000 < r[0] <= 41586 and q[0] in (51, 52)
+    else:
+        assert float(w[0]) < 2.1e-9 and float(omw[0]) == 1.0
 
 
 def test_weight_regions_and_items():
@@ -647,8 +667,9 @@ def test_weight_regions_and_items():
     assert w[-1] == 0 and omw[-1] == 1
     sig_w = w[3].astype(np.float64) * 2 ** 24
     assert sig_w == int(sig_w) and omw[3] == (2 ** 24 - sig_w) / 2 ** 24
-    _, r = arith.exp_tail(x[5:6])
-    assert new_l[5] == x[5] - r[0]
+    _, r, q = arith.exp_tail(x[5:6])
+    assert new_l[5] == x[5] - r[0] + q[0]
+    assert omw[5] == ((1 << 24) - r[0] + 2 * q[0]) / 2 ** 24
 
 
 def test_x_conversion_limits():
@@ -720,6 +741,19 @@ SIG_TABLE = gen_pwl_tables.sigmoid_table()
 EXP2_TABLE = gen_pwl_tables.exp2_table()
 
 
+def scalar_exp2(t):
+    """2^(t / 2^16) from the table, exactly, and its RNE in format W."""
+    n, f = t >> 16, t % (1 << 16)
+    eb, es = (int(v) for v in EXP2_TABLE[f >> 10])
+    m = eb + ((es * (f % 1024) + (1 << 7)) >> 8)
+    exact = Fraction(m) * Fraction(2) ** (n + 1)
+    p = exact.numerator // exact.denominator
+    rest = exact - p
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and p % 2):
+        p += 1
+    return Fraction(m) * Fraction(2) ** (n - 23), p
+
+
 def scalar_weights(x):
     """(case, w, 1 - w, new L) of an argument x in format X, with Python integers."""
     if x > 11 << 24:
@@ -732,17 +766,11 @@ def scalar_weights(x):
         y = lb + ((ls * dx + (1 << 11)) >> 12)
         return "mix", Fraction(big_w, 1 << 24), Fraction((1 << 24) - big_w, 1 << 24), y
     if x >= -20 << 24:
-        t = ((x >> 8) * 1512775) >> 20
-        n, f = t >> 16, t % (1 << 16)
-        eb, es = (int(v) for v in EXP2_TABLE[f >> 10])
-        m = eb + ((es * (f % 1024) + (1 << 7)) >> 8)
-        exact = Fraction(m) * Fraction(2) ** (n + 1)
-        r = exact.numerator // exact.denominator
-        rest = exact - r
-        if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and r % 2):
-            r += 1
-        return "mix", Fraction(m) * Fraction(2) ** (n - 23), Fraction((1 << 24) - r,
-                                                                       1 << 24), x - r
+        t1 = ((x >> 8) * 1512775) >> 20
+        e1, r = scalar_exp2(t1)
+        e2, q = scalar_exp2(2 * t1 - (1 << 16))
+        return "mix", Fraction(r32_fraction(e1 - 2 * e2)), Fraction((1 << 24) - r + 2 * q,
+                                                                     1 << 24), x - r + q
     return "drop", Fraction(0), Fraction(1), 0
 
 
