@@ -326,6 +326,35 @@ def scenario_decode_long(seed):
     return case
 
 
+def scenario_decode_16k(seed):
+    """A 16K decode over one KV head at G = 8. Scores of a few tenths put most keys in the
+    exponential tail once a substream holds a few hundred of them."""
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(16384, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=8, q_scale=0.3))
+    return case
+
+
+def scenario_split_16k(seed):
+    """A 16K context at d = 256 with per-token INT8 scales, split over two partition jobs of
+    two partitions each, which write into one record region, and their merge."""
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(16384, 64, INT8, 256, heads=1, smode=P["SMODE_TOKEN"])
+    common = dict(opcode=P["JOB_PARTITION"], group=4, smode=P["SMODE_TOKEN"], part_pages=64,
+                  part_count=2, smscale=0.02)
+    later = case.job(seq, part_first=2, q_scale=0.3, **common)
+    first = case.job(seq, part_first=0, **common)
+    first.q_addr = later.q_addr
+    first.out_addr = later.out_addr
+    case.submit(first)
+    case.submit(later)
+    merge = case.merge_job(later)
+    merge.part_first = 0
+    merge.part_count = 4
+    case.submit(merge)
+    return case
+
+
 def perf_case(seed, **options):
     """Throughput runs keep reordering and interleaving but no RVALID gaps, which would cap
     the K and V ports below one beat per cycle."""
@@ -944,6 +973,11 @@ SCENARIOS = {
     "dr10_watchdog_fence": (scenario_dr10_watchdog_fence, 34),
     "reset_decode": (scenario_reset_decode, 35),
 }
+
+SCENARIOS.update({
+    "decode_16k": (scenario_decode_16k, 46),
+    "split_16k": (scenario_split_16k, 47),
+})
 
 
 def build(name, seed=None):
