@@ -331,7 +331,10 @@ def domain_configs(full=False):
 def run_domain(configs, length, seed):
     failures = 0
     print(f"{length} keys, G = 8, one KV head, seed {seed}, whole and split into four "
-          "partitions, p99.9 and max per column")
+          "partitions, p99.9 and max per column over every element of the eight rows")
+    if len(configs) < 45:
+        print(f"{len(configs)} of the 45 combinations of cache type, d and spread, in which "
+              "each cache type meets every d and every spread (--full-domain runs all)")
     table_header(("cache", 8), ("d", 4), ("spread", 6))
     for cache, d, spread in configs:
         case = context_case(cache, length, d, seed, spread=spread)
