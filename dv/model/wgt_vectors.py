@@ -76,6 +76,16 @@ def flat_pass(rng, keys, subs):
     return scores, np.ones((ROWS, keys), bool), np.zeros(keys, bool), np.zeros(ROWS, bool), subs
 
 
+def rising_pass(rng, keys, subs):
+    """A first key per substream 6 to 7 above the next, then scores rising by about 0.0024
+    per key of a substream, which keeps the argument of every later key just below -6."""
+    slope = rng.uniform(0.0018, 0.0026, (ROWS, 1))
+    scores = slope * np.arange(keys)[None, :] / subs
+    scores[:, :subs] = rng.uniform(6.0, 7.0, (ROWS, subs))
+    return (scores.astype(np.float32), np.ones((ROWS, keys), bool), np.zeros(keys, bool),
+            np.zeros(ROWS, bool), subs)
+
+
 def window_pass(rng, keys, subs):
     """Causal bounds that leave rows empty or start them late."""
     scores = (rng.standard_normal((ROWS, keys)) * 4).astype(np.float32)
@@ -94,6 +104,8 @@ def default_passes(seed):
                    random_pass(rng, 17, 40.0, subs), random_pass(rng, 200, 10.0, subs),
                    extreme_pass(rng, 300, subs), window_pass(rng, 40, subs)]
     passes.append(flat_pass(rng, 2400, 4))
+    passes.append(rising_pass(rng, 2400, 4))
+    passes.append(rising_pass(rng, 1200, 2))
     passes.append((np.zeros((ROWS, 0), np.float32), np.zeros((ROWS, 0), bool),
                    np.zeros(0, bool), np.zeros(ROWS, bool), 4))
     return passes
