@@ -42,12 +42,19 @@ SIG_TABLE, EXP2_TABLE = (np.array(table, dtype=np.int64)
 # R32 ROUNDING
 
 
+def limit(values, low, high):
+    """np.clip without its per-call overhead, which dominated the weight loop."""
+    return np.minimum(np.maximum(values, low), high)
+
+
 def r32(exact):
     """R32 of values whose exact result is held in float64 (exactly or rounded to odd)."""
     exact = np.asarray(exact, dtype=np.float64)
     with np.errstate(over="ignore", invalid="ignore"):
         result = exact.astype(np.float32)
     magnitude = np.abs(exact)
+    if not (magnitude < FP32_TINY).any() and not np.isinf(result).any():
+        return result
     result = np.where(np.isinf(result) & ~np.isinf(exact),
                       np.copysign(np.float32(FP32_MAX), exact).astype(np.float32), result)
     tiny = np.copysign(np.float32(FP32_TINY), exact).astype(np.float32)
@@ -140,15 +147,15 @@ def scores(q_raw, k_raw, dtype, k_scale_bits, smscale_bits):
 
 def x_of(d_value):
     """X(D): RNE(D 2^24) limited to +-128."""
-    limited = np.clip(f64(d_value), -129.0, 129.0)
-    return np.clip(np.rint(limited * ONE_FIX).astype(np.int64), -X_LIMIT, X_LIMIT)
+    limited = limit(f64(d_value), -129.0, 129.0)
+    return limit(np.rint(limited * ONE_FIX).astype(np.int64), -X_LIMIT, X_LIMIT)
 
 
 def sigmoid_units(x):
     """W (format W) and Y (format L) for -6 <= x <= 11."""
     x = np.asarray(x, dtype=np.int64)
     seg = (x >> 20) + 96
-    seg = np.clip(seg, 0, SIG_TABLE.shape[0] - 1)
+    seg = limit(seg, 0, SIG_TABLE.shape[0] - 1)
     dx = (x >> 4) & 0xFFFF
     entry = SIG_TABLE[seg]
     w = entry[..., 0] + ((entry[..., 1] * dx + (1 << 13)) >> 14)
@@ -156,22 +163,29 @@ def sigmoid_units(x):
     return w, y
 
 
-def exp_tail(x):
-    """(w FP32, R) of the exponential tail for -20 <= x < -6."""
-    x = np.asarray(x, dtype=np.int64)
-    t = ((x >> 8) * LOG2E_Q20) >> 20
+def exp2_steps(t):
+    """e = 2^(t / 2^16) as float64 (an FP32 value exactly) and P, e in format W."""
     n = t >> 16
     f = t & 0xFFFF
-    entry = EXP2_TABLE[np.clip(f >> 10, 0, EXP2_TABLE.shape[0] - 1)]
+    entry = EXP2_TABLE[limit(f >> 10, 0, EXP2_TABLE.shape[0] - 1)]
     m = entry[..., 0] + ((entry[..., 1] * (f & 0x3FF) + (1 << 7)) >> 8)
-    w = (m.astype(np.float64) * np.exp2((n - 23).astype(np.float64))).astype(np.float32)
-    shift = -(n + 1)  # R = RNE(m / 2^shift), shift 8 to 28
-    shift = np.clip(shift, 1, 62)
+    e = m.astype(np.float64) * np.exp2((n - 23).astype(np.float64))
+    shift = limit(-(n + 1), 1, 62)  # P = RNE(m / 2^shift), shift 8 to 58
     quotient = m >> shift
     remainder = m - (quotient << shift)
     half = np.int64(1) << (shift - 1)
     up = (remainder > half) | ((remainder == half) & ((quotient & 1) == 1))
-    return w, quotient + up
+    return e, quotient + up
+
+
+def exp_tail(x):
+    """(w FP32, R, Q) of the second-order exponential tail for -20 <= x < -6."""
+    x = np.asarray(x, dtype=np.int64)
+    t1 = ((x >> 8) * LOG2E_Q20) >> 20
+    t2 = 2 * t1 - (1 << 16)
+    e1, r = exp2_steps(t1)
+    e2, q = exp2_steps(t2)
+    return r32(sum_to_odd(e1, -2.0 * e2)), r, q
 
 
 def weights(x):
@@ -180,14 +194,14 @@ def weights(x):
     inside = (x >= TAIL_FIX) & (x <= TAKE_FIX)
     tail = (x >= DROP_FIX) & (x < TAIL_FIX)
     big_w, y = sigmoid_units(np.where(inside, x, 0))
-    tail_w, tail_r = exp_tail(np.where(tail, x, TAIL_FIX - 1))
+    tail_w, tail_r, tail_q = exp_tail(np.where(tail, x, TAIL_FIX - 1))
     region = np.where(x > TAKE_FIX, 3, np.where(inside, 1, np.where(tail, 2, 0)))
     w = np.where(region == 1, (big_w.astype(np.float64) / ONE_FIX).astype(np.float32),
                  np.where(region == 2, tail_w, np.where(region == 3, 1.0, 0.0)))
     omw = np.where(region == 1, (ONE_FIX - big_w) / ONE_FIX,
-                   np.where(region == 2, (ONE_FIX - tail_r) / ONE_FIX,
+                   np.where(region == 2, (ONE_FIX - tail_r + 2 * tail_q) / ONE_FIX,
                             np.where(region == 3, 0.0, 1.0)))
-    new_l = np.where(region == 1, y, np.where(region == 2, x - tail_r, 0))
+    new_l = np.where(region == 1, y, np.where(region == 2, x - tail_r + tail_q, 0))
     return region, w.astype(np.float32), omw.astype(np.float32), new_l.astype(np.int64)
 
 
@@ -226,7 +240,7 @@ def merge_decision(a_s, a_l, a_empty, b_s, b_l, b_empty):
     """Case, w, 1 - w and result L of merging b into a, per row."""
     x = x_of(sub(b_s, a_s)) + a_l - b_l
     region, w, omw, y = weights(x)
-    new_l = np.clip(b_l + y, L_MIN, L_MAX)
+    new_l = limit(b_l + y, L_MIN, L_MAX)
     use_b = ~b_empty & (a_empty | (region == 3))
     mix = ~a_empty & ~b_empty & ((region == 1) | (region == 2))
     return use_b, mix, w, omw, new_l
