@@ -43,7 +43,7 @@ test-model:
 # The model is bit-exact with the RTL, so its sweep against float64 NumPy and
 # the onnxruntime graph measures the engine's FP32 result and BF16 output.
 accuracy:
-	$(PYTHON) dv/model/accuracy.py
+	$(PYTHON) dv/model/accuracy.py --full-domain --jobs $(JOBS)
 
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import os
 import sys
 import time
@@ -328,7 +329,13 @@ def domain_configs(full=False):
     return configs
 
 
-def run_domain(configs, length, seed):
+def domain_figures(config, length, seed):
+    cache, d, spread = config
+    errors = context_errors(context_case(cache, length, d, seed, spread=spread))
+    return {name: figure(values) for name, values in errors.items()}
+
+
+def run_domain(configs, length, seed, jobs=1):
     failures = 0
     print(f"{length} keys, G = 8, one KV head, seed {seed}, whole and split into four "
           "partitions, p99.9 and max per column over every element of the eight rows")
@@ -336,13 +343,13 @@ def run_domain(configs, length, seed):
         print(f"{len(configs)} of the 45 combinations of cache type, d and spread, in which "
               "each cache type meets every d and every spread (--full-domain runs all)")
     table_header(("cache", 8), ("d", 4), ("spread", 6))
-    for cache, d, spread in configs:
-        case = context_case(cache, length, d, seed, spread=spread)
-        errors = context_errors(case)
-        figures = {name: figure(values) for name, values in errors.items()}
-        ok = within_target(figures)
-        failures += not ok
-        table_row(f"{cache:>8} {d:>4} {spread:>6g}", figures, "" if ok else "  FAIL")
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = pool.map(domain_figures, configs, [length] * len(configs),
+                           [seed] * len(configs))
+        for (cache, d, spread), figures in zip(configs, results):
+            ok = within_target(figures)
+            failures += not ok
+            table_row(f"{cache:>8} {d:>4} {spread:>6g}", figures, "" if ok else "  FAIL")
     return failures
 
 
@@ -467,6 +474,8 @@ def main(argv=None):
     parser.add_argument("--domain-length", type=int, default=16384)
     parser.add_argument("--full-domain", action="store_true",
                         help="every cache type, d and spread at the domain length")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="processes for the 16K domain")
     parser.add_argument("--skip", nargs="*", default=[],
                         choices=["sweep", "domain", "tail", "directed"],
                         help="parts to leave out")
@@ -476,7 +485,7 @@ def main(argv=None):
         "sweep": lambda: run_sweep(args.lengths, args.spreads, [names[n] for n in args.dtypes],
                                    args.seed, args.ordered, args.head_dim),
         "domain": lambda: run_domain(domain_configs(args.full_domain), args.domain_length,
-                                     args.seed),
+                                     args.seed, args.jobs),
         "tail": lambda: run_tail((128, 256), args.domain_length, args.seed),
         "directed": run_directed,
     }
@@ -484,9 +493,9 @@ def main(argv=None):
     for name, run in parts.items():
         if name in args.skip:
             continue
-        start = time.process_time()
+        start = time.monotonic()
         failures += run()
-        print(f"{name}: {time.process_time() - start:.0f} s of CPU time\n")
+        print(f"{name}: {time.monotonic() - start:.0f} s\n")
     print(f"targets: p99.9 <= {TARGET_P999:.3e}, max <= {TARGET_MAX:.3e} of max |V| "
           f"for the FP32 result, whole and split; {failures} configurations missed")
     return 1 if failures else 0
