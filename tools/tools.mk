@@ -9,6 +9,7 @@ SIM_RUN_ARGS ?= --top {top} --seed {seed} -initreg random:{seed}
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 SYNTH_CMD ?= gatesyn
+SYNTH_THREADS ?= 8
 
 # Synthesis against the slow corner of the ASAP7 RVT cells, as the layout flow
 # uses them, with the SRAM macro's timing model.
@@ -22,4 +23,12 @@ SYNTH_LIBS := \
   $(ASAP7_LIB)/fakeram7_64x256.lib
 SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --threads 8 --blackbox fakeram7_64x256
+  --same-polarity --threads $(SYNTH_THREADS) --blackbox fakeram7_64x256
+
+# Gate-level runs of the synthesized engine. The kit's cell models run without
+# their specify blocks, and without -initreg every flop and RAM word starts at X.
+ASAP7_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(wildcard $(ASAP7_CELL_MODELS)/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_SIM_THREADS ?= 2
+GATE_SIM_RUN_ARGS ?= --top {top} --seed {seed} -nospecify --timescale 1ns/10ps \
+  --threads $(GATE_SIM_THREADS)
