@@ -10,7 +10,8 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 ONLY ?=
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
+  gate gate-reset gate-decode clean
 
 all: ci
 
@@ -85,5 +86,34 @@ synth-unit:
 
 synth:
 	$(MAKE) synth-unit UNIT=hh_top UNIT_SDC=syn/hh_top.sdc
+
+# GATE-LEVEL RUNS (outside CI)
+# make gate synthesizes the engine unless its netlist is newer than the RTL, then
+# runs the reset check and the short decode case on the netlist with the kit's
+# cell models. Nothing but the SRAM macro keeps a behavioural model.
+GATE_NETLIST := $(BUILD)/synth/hh_top/netlist.v
+GATE_BUILD := $(BUILD)/gate
+GATE_FILES := $(GATE_NETLIST) $(MACRO_MODELS) $(GATE_CELL_MODELS)
+GATE_TIMEOUT ?= 7200
+GATE_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh) syn/hh_top.sdc
+
+$(GATE_NETLIST): $(GATE_RTL)
+	$(MAKE) synth
+
+gate: gate-reset gate-decode
+
+gate-reset: $(GATE_NETLIST)
+	mkdir -p $(GATE_BUILD)/logs
+	start=$$(date +%s); \
+	  $(SIM_CMD) $(subst {top},tb_gate_reset,$(subst {seed},1,$(GATE_SIM_RUN_ARGS))) \
+	  -f dv/gate/reset_tb.f $(GATE_FILES) > $(GATE_BUILD)/logs/reset.log 2>&1; \
+	  status=$$?; grep -E '^RESULT|TB (PASS|FAIL)|[Ee]rror' $(GATE_BUILD)/logs/reset.log | head -40; \
+	  echo "reset check: exit $$status, $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 && grep -q '^TB PASS' $(GATE_BUILD)/logs/reset.log
+
+gate-decode: $(GATE_NETLIST)
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(GATE_SIM_RUN_ARGS)" \
+	  --files "-f dv/gate/gate_tb.f $(GATE_FILES)" --tests dv/gate/tests.txt \
+	  --build $(GATE_BUILD) --timeout $(GATE_TIMEOUT)
 
 include Makefile.cov

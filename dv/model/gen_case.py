@@ -334,6 +334,15 @@ def perf_case(seed, **options):
     return case
 
 
+def scenario_gate_decode(seed):
+    """One short FP8 decode over three pages, with short latencies for the gate-level run."""
+    case = CaseBuilder(seed)
+    case.lat = (20, 60, 20, 60)
+    seq = case.add_sequence(40, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=8))
+    return case
+
+
 def scenario_perf_lone(seed):
     case = perf_case(seed)
     seq = case.add_sequence(4096, 16, FP8, 128, heads=1)
@@ -912,6 +921,7 @@ SCENARIOS = {
     "decode_bf16": (scenario_decode(BF16), 13),
     "decode_heads": (scenario_decode_heads, 14),
     "decode_long": (scenario_decode_long, 15),
+    "gate_decode": (scenario_gate_decode, 46),
     "perf_lone": (scenario_perf_lone, 29),
     "perf_heads": (scenario_perf_heads, 15),
     "perf_stream": (scenario_perf_stream, 30),

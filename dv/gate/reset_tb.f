@@ -1,0 +1,2 @@
++incdir+rtl/include
+dv/gate/tb_gate_reset.sv
