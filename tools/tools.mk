@@ -10,6 +10,7 @@ ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 SYNTH_CMD ?= gatesyn
 SYNTH_THREADS ?= 8
+SYNTH_KEEP_MODULES ?=
 
 # Synthesis against the slow corner of the ASAP7 RVT cells, as the layout flow
 # uses them, with the SRAM macro's timing model.
@@ -23,7 +24,8 @@ SYNTH_LIBS := \
   $(ASAP7_LIB)/fakeram7_64x256.lib
 SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --threads $(SYNTH_THREADS) --blackbox fakeram7_64x256
+  --same-polarity --threads $(SYNTH_THREADS) --blackbox fakeram7_64x256 \
+  $(if $(SYNTH_KEEP_MODULES),$(foreach module,$(SYNTH_KEEP_MODULES),--keep $(module)) --keep-ports)
 
 # Gate-level runs of the synthesized engine. The kit's cell models run without
 # their specify blocks, and without -initreg every flop and RAM word starts at X.
