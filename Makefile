@@ -97,8 +97,12 @@ GATE_FILES := $(GATE_NETLIST) $(MACRO_MODELS) $(GATE_CELL_MODELS)
 GATE_TIMEOUT ?= 7200
 GATE_RTL := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh) syn/hh_top.sdc
 
+# The flat engine ran out of memory in synthesis at 16 GB, so this netlist keeps
+# hh_out_lane as one module, built once for its 1,024 instances.
+GATE_KEEP_MODULES ?= hh_out_lane
+
 $(GATE_NETLIST): $(GATE_RTL)
-	$(MAKE) synth
+	$(MAKE) synth SYNTH_KEEP_MODULES="$(GATE_KEEP_MODULES)"
 
 gate: gate-reset gate-decode
 
