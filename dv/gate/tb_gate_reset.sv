@@ -217,10 +217,9 @@ module tb_gate_reset;
     rst_n = 1'bx;
     #(CLOCK_PERIOD / 4);
     rst_n = 1'b0;
-    @(negedge clk);
-    for (int cycle = 1; cycle < RESET_CYCLES; cycle++) begin
-      check_cycle("reset", cycle, 1'b1);
+    for (int cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
       @(negedge clk);
+      check_cycle("reset", cycle, 1'b1);
     end
 
     @(posedge clk);
