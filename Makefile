@@ -115,9 +115,12 @@ gate-reset: $(GATE_NETLIST)
 	  echo "reset check: exit $$status, $$(( $$(date +%s) - start )) s"; \
 	  test $$status -eq 0 && grep -q '^TB PASS' $(GATE_BUILD)/logs/reset.log
 
+# The runner passes an empty test list, so the target also asks for the PASS line of the run.
 gate-decode: $(GATE_NETLIST)
-	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(GATE_SIM_RUN_ARGS)" \
+	result=$$($(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(GATE_SIM_RUN_ARGS)" \
 	  --files "-f dv/gate/gate_tb.f $(GATE_FILES)" --tests dv/gate/tests.txt \
-	  --build $(GATE_BUILD) --timeout $(GATE_TIMEOUT)
+	  --build $(GATE_BUILD) --timeout $(GATE_TIMEOUT)); \
+	  status=$$?; echo "$$result"; \
+	  test $$status -eq 0 && echo "$$result" | grep -q '^PASS  gate_decode '
 
 include Makefile.cov
