@@ -752,6 +752,38 @@ def scenario_dr6_token_scales(seed):
     return case
 
 
+def perf_stream_of(seed, page_size, dtype, head_dim, smode):
+    """Eight single-KV-head jobs of 4,096 keys at G = 8, back to back."""
+    case = perf_case(seed)
+    for _ in range(8):
+        seq = case.add_sequence(4096, page_size, dtype, head_dim, heads=1, smode=smode)
+        case.submit(case.job(seq, group=8, smode=smode))
+    return case
+
+
+def scenario_perf_tok_stream(seed):
+    return perf_stream_of(seed, 16, FP8, 128, P["SMODE_TOKEN"])
+
+
+def scenario_perf_tok_heads(seed):
+    case = perf_case(seed)
+    seq = case.add_sequence(4096, 16, FP8, 128, heads=8, smode=P["SMODE_TOKEN"])
+    case.submit(case.job(seq, group=8, kvheads=8, smode=P["SMODE_TOKEN"]))
+    return case
+
+
+def scenario_perf_tok_d256(seed):
+    return perf_stream_of(seed, 64, FP8, 256, P["SMODE_TOKEN"])
+
+
+def scenario_perf_bf16(seed):
+    return perf_stream_of(seed, 16, BF16, 128, P["SMODE_NONE"])
+
+
+def scenario_perf_d256(seed):
+    return perf_stream_of(seed, 16, FP8, 256, P["SMODE_HEAD"])
+
+
 def scenario_dr10_watchdog_fence(seed):
     """Jobs that wait behind a long predecessor or on a fence must not be charged for it."""
     case = CaseBuilder(seed)
@@ -941,6 +973,11 @@ SCENARIOS = {
     "random_nonfinite": (scenario_random_nonfinite, 41),
     "dr4_late_bt_error": (scenario_dr4_late_bt_error, 32),
     "dr6_token_scales": (scenario_dr6_token_scales, 33),
+    "perf_tok_stream": (scenario_perf_tok_stream, 46),
+    "perf_tok_heads": (scenario_perf_tok_heads, 47),
+    "perf_tok_d256": (scenario_perf_tok_d256, 48),
+    "perf_bf16": (scenario_perf_bf16, 49),
+    "perf_d256": (scenario_perf_d256, 50),
     "dr10_watchdog_fence": (scenario_dr10_watchdog_fence, 34),
     "reset_decode": (scenario_reset_decode, 35),
 }
