@@ -53,7 +53,7 @@ module hh_kvf_chk #(
     input logic [  1:0] job_end_tag,
     input logic [ 23:0] k_outst_tag,
     input logic [ 23:0] v_outst_tag,
-    input logic [ 27:0] s_outst_tag,
+    input logic [ 31:0] s_outst_tag,
     input logic         cmd_read,
     input logic         cmd_clear,
     input logic [  8:0] cmd_addr,
@@ -171,7 +171,7 @@ module hh_kvf_chk #(
   a_rob_used :
   assert property (u_plan.rob_used_q <= 512);
   a_sring_used :
-  assert property (u_plan.sring_used_k_q <= 64 && u_plan.sring_used_v_q <= 64);
+  assert property (u_plan.sring_used_k_q <= 128 && u_plan.sring_used_v_q <= 128);
 
   // QUEUES
   a_item_room :
@@ -188,7 +188,7 @@ module hh_kvf_chk #(
   // JOB END ONLY WITH NOTHING OUTSTANDING
   a_job_end_quiet :
   assert property (job_end_valid |-> k_outst_tag[job_end_tag*6+:6] == 0
-      && v_outst_tag[job_end_tag*6+:6] == 0 && s_outst_tag[job_end_tag*7+:7] == 0);
+      && v_outst_tag[job_end_tag*6+:6] == 0 && s_outst_tag[job_end_tag*8+:8] == 0);
 
   // ENTRY GATE: A CREDIT PER START, ONE PASS IN THE DATAPATH
   int credits_q;

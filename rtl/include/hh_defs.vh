@@ -51,6 +51,8 @@ localparam [M_ID_W-1:0] M_ID_KVF = 3'd4;
 // FRONT END
 localparam PREFETCH_DEPTH = 64;  // checked pages between hh_bt and hh_kvf
 localparam ROB_BEATS = 512;  // reorder-buffer beats per K/V port
+localparam SRING_BEATS = 128;  // per-token scale beats per ring, eight tokens each
+localparam SRING_ADDR_W = 7;
 localparam REC_FIFO_DEPTH = 4;  // row-group records per consumer
 localparam QUIET_CYCLES = 4096;  // post-reset interval with every response dropped
 

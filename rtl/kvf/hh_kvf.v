@@ -78,14 +78,13 @@ module hh_kvf #(
   localparam BLEN_W = 5;
   localparam BURST_W = TAG_W + BLEN_W + ROB_ADDR_W + ADDR_W;
   localparam BURST_FIFO_DEPTH = 4;
-  localparam SRING_ADDR_W = 6;
   localparam ITEM_W = KIND_W + TAG_W + 2 * TOFF_W + ROB_ADDR_W + POS_W;
   localparam ITEM_ROB_LSB = KIND_W + TAG_W + 2 * TOFF_W;
   localparam ITEM_FIFO_DEPTH = 64;
   localparam SREQ_W = TAG_W + 3 + SRING_ADDR_W + ADDR_W;
   localparam SREQ_FIFO_DEPTH = 4;
   localparam OUTST_W = 6;
-  localparam SOUTST_W = 7;
+  localparam SOUTST_W = 8;
   localparam LOP_W = 3;
   localparam SBEAT_W = M_DATA_W;
   localparam CHUNK_W = DOT_WIDTH * 16;
@@ -513,7 +512,6 @@ module hh_kvf #(
   wire [FP32_W-1:0] cmd_kscale;
   wire [FP32_W-1:0] cmd_vscale;
   wire two_chunks;
-  wire token_scales;
   reg vline_busy;
 
   hh_kvf_gate #(
@@ -550,7 +548,6 @@ module hh_kvf #(
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
-      .token_scales (token_scales),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );
@@ -569,24 +566,23 @@ module hh_kvf #(
   wire start_pop = item_pop && (item[KIND_W-1:0] == KIND_START);
 
   hh_kvf_ahead u_ahead (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .resident_k  (k_resident),
-      .resident_v  (v_resident),
-      .rd_clear    (cmd_clear),
-      .start_push  (start_push),
-      .start_pop   (start_pop),
-      .start_slot  (item_in[ITEM_ROB_LSB+:ROB_ADDR_W]),
-      .token_scales(token_scales),
-      .k_ar_take   (kvf_k_arvalid && kg_arready),
-      .k_ar_id     (kvf_k_arid),
-      .k_r_take    (kg_rvalid && kvf_k_rready),
-      .k_r_id      (kg_rid),
-      .v_ar_take   (kvf_v_arvalid && vg_arready),
-      .v_ar_id     (kvf_v_arid),
-      .v_r_take    (vg_rvalid && kvf_v_rready),
-      .v_r_id      (vg_rid),
-      .rob_free    (rob_free)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .resident_k(k_resident),
+      .resident_v(v_resident),
+      .rd_clear  (cmd_clear),
+      .start_push(start_push),
+      .start_pop (start_pop),
+      .start_slot(item_in[ITEM_ROB_LSB+:ROB_ADDR_W]),
+      .k_ar_take (kvf_k_arvalid && kg_arready),
+      .k_ar_id   (kvf_k_arid),
+      .k_r_take  (kg_rvalid && kvf_k_rready),
+      .k_r_id    (kg_rid),
+      .v_ar_take (kvf_v_arvalid && vg_arready),
+      .v_ar_id   (kvf_v_arid),
+      .v_r_take  (vg_rvalid && kvf_v_rready),
+      .v_r_id    (vg_rid),
+      .rob_free  (rob_free)
   );
 
   // K CHUNKS

@@ -8,7 +8,6 @@ module hh_kvf_ahead (
     start_push,
     start_pop,
     start_slot,
-    token_scales,
     k_ar_take,
     k_ar_id,
     k_r_take,
@@ -40,7 +39,6 @@ module hh_kvf_ahead (
   input start_push;
   input start_pop;
   input [ROB_ADDR_W-1:0] start_slot;
-  input token_scales;
   input k_ar_take;
   input [KV_ID_W-1:0] k_ar_id;
   input k_r_take;
@@ -99,9 +97,8 @@ module hh_kvf_ahead (
 
   // PASS BOUNDARY
   // The gate may wait long at a START, for the queries or for the release of
-  // the previous pass, and a pass with per-token scales may wait for them. Slots
-  // are therefore handed back early only in the pass the gate is in, up to the
-  // first slot of the next pass, and only when that pass has no per-token scales.
+  // the previous pass. Slots are therefore handed back early only in the pass
+  // the gate is in, up to the first slot of the next pass.
   // With two STARTs queued the second boundary is not kept, and nothing is
   // handed back until the gate reaches that pass.
   reg [STARTS_W-1:0] starts_ahead_q;  // START items queued for the gate
@@ -129,13 +126,12 @@ module hh_kvf_ahead (
   wire before_boundary = (starts_ahead_q == {STARTS_W{1'b0}})
       || (starts_ahead_q == {{(STARTS_W - 1) {1'b0}}, 1'b1}) && boundary_known_q
       && (boundary_gap >= SPAN_BEATS[ROB_ADDR_W-1:0]);
-  wire one_pass = before_boundary && !token_scales;
 
   // AHEAD POINTER
   // The gate reads the buffers in slot order, so the slots from its next read
   // up to ahead_ptr_q have been handed back already and are not freed again.
   wire clear_own = rd_clear && (ahead_count_q == {AHEAD_W{1'b0}});
-  wire span_go = one_pass && k_slow && v_slow && (ahead_ptr_q[SPAN_W-1:0] == {SPAN_W{1'b0}})
+  wire span_go = before_boundary && k_slow && v_slow && (ahead_ptr_q[SPAN_W-1:0] == {SPAN_W{1'b0}})
       && span_in[ahead_ptr_q[ROB_ADDR_W-1:SPAN_W]]
       && ({1'b0, ahead_count_q} + SPAN_BEATS <= AHEAD_BEATS + {{AHEAD_W{1'b0}}, rd_clear});
   wire [AHEAD_W-1:0] ahead_add = span_go ? SPAN_BEATS[AHEAD_W-1:0] : {AHEAD_W{1'b0}};

@@ -33,7 +33,6 @@ module hh_kvf_gate #(
     cmd_kscale,
     cmd_vscale,
     two_chunks,
-    token_scales,
     job_end_valid,
     job_end_tag
 );
@@ -104,7 +103,6 @@ module hh_kvf_gate #(
   output [FP32_W-1:0] cmd_kscale;
   output [FP32_W-1:0] cmd_vscale;
   output two_chunks;
-  output token_scales;
   output job_end_valid;
   output [TAG_W-1:0] job_end_tag;
 
@@ -149,8 +147,7 @@ module hh_kvf_gate #(
     endcase
   end
 
-  assign two_chunks   = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
-  assign token_scales = token_scales_q;
+  assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
 
   // GATE STATE
   reg [2:0] credit_q;

@@ -42,8 +42,6 @@ module hh_kvf_plan #(
   localparam B_ROB_LSB = B_LEN_LSB + BLEN_W;
   localparam B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
   localparam BURST_W = B_OFFSET_LSB + ADDR_W;
-  localparam SRING_BEATS = 64;
-  localparam SRING_ADDR_W = 6;
   localparam SRING_CNT_W = SRING_ADDR_W + 1;
   localparam SN_W = 3;
   localparam I_KIND_LSB = 0;

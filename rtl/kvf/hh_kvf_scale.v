@@ -31,8 +31,6 @@ module hh_kvf_scale (
 
   `include "hh_defs.vh"
 
-  localparam SRING_BEATS = 64;
-  localparam SRING_ADDR_W = 6;
   localparam SN_W = 3;
   localparam S_TAG_LSB = 0;
   localparam S_N_LSB = S_TAG_LSB + TAG_W;
@@ -41,9 +39,9 @@ module hh_kvf_scale (
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
   localparam SBEAT_W = M_DATA_W;
   localparam SLEFT_W = SN_W + 1;
-  localparam ROUTE_DEPTH = 64;
+  localparam ROUTE_DEPTH = 128;
   localparam ROUTE_W = 1 + TAG_W + SRING_ADDR_W;
-  localparam OUTST_W = 7;
+  localparam OUTST_W = 8;
 
   input clk;
   input rst_n;
@@ -185,7 +183,7 @@ module hh_kvf_scale (
   // The head is valid whenever a beat returns, as the bound checker asserts.
   /* verilator lint_off UNUSEDSIGNAL */
   wire route_valid;
-  wire [6:0] route_count;
+  wire [$clog2(ROUTE_DEPTH+1)-1:0] route_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROUTE_W-1:0] route_head;
   wire route_pop = mp_kvf_rvalid && mp_kvf_rlast;
