@@ -205,6 +205,13 @@ is resident, as the K/V read protocol note describes (Decisions it forced). A
 beat that returns into a slot that still holds unread data waits in the write
 queue.
 
+Per-token scales have two rings of their own, K and V, of 128 beats each in
+two ``fakeram7_64x256`` macros. A beat holds the FP32 scales of eight tokens.
+A page reserves its run of beats in both rings together with its first burst,
+and ``hh_kvf`` reads the K run and then the V run over the M port, so its
+scale reads can run up to 1,024 tokens ahead of the gate. A ring beat is freed
+when the gate's three-beat prefetch reads it.
+
 M port
 ------
 

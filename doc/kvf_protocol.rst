@@ -83,11 +83,14 @@ Decisions it forced
   the consumer, once every K and V beat of the span is resident. A beat that a
   new burst returns into such a slot before the consumer has read it waits in
   the write queue, as above, so nothing is overwritten. The hand-back is used
-  only inside the consumer's current pass, never with per-token scales, and
-  only while the last sampled latency of both ports is at least 128 cycles,
-  because a faster memory would otherwise find RREADY low. The model leaves
-  this out. ``hh_kvf_ahead_chk`` holds its pointers and counts in every test,
-  and the ``kvf_*`` unit tests run it against short and long latencies.
+  only inside the consumer's current pass, and only while the last sampled
+  latency of both ports is at least 128 cycles, because a faster memory would
+  otherwise find RREADY low. A pass with per-token scales uses it too. Its gate
+  may wait for a scale beat while the write queue is full, but the scales
+  return on the M port, whose RREADY never drops, so the wait always ends. The
+  model leaves this out. ``hh_kvf_ahead_chk`` holds its pointers and counts in
+  every test, and the ``kvf_*`` unit tests run it against short and long
+  latencies.
 
 Counterexamples and their tests
 -------------------------------
