@@ -22,20 +22,23 @@ module hh_kvf_ahead (
 
   `include "hh_defs.vh"
 
-  localparam ROB_ADDR_W = 9;
-  localparam SPAN_BEATS = 16;
-  localparam SPAN_W = 4;
-  localparam NUM_SPANS = ROB_BEATS / SPAN_BEATS;
-  localparam AHEAD_BEATS = 64;
-  localparam AHEAD_W = 7;
+  // Reduced only in proofs.
+  parameter BUFFER_BEATS = ROB_BEATS;
+  parameter SPAN_BEATS = 16;
+  parameter AHEAD_BEATS = 64;
+
+  localparam ROB_ADDR_W = $clog2(BUFFER_BEATS);
+  localparam SPAN_W = $clog2(SPAN_BEATS);
+  localparam NUM_SPANS = BUFFER_BEATS / SPAN_BEATS;
+  localparam AHEAD_W = $clog2(AHEAD_BEATS + 1);
   localparam ROB_FREE_W = SPAN_W + 1;
   localparam SLOW_CYCLES = 128;  // AR to first beat
   localparam STARTS_W = 7;
 
   input clk;
   input rst_n;
-  input [ROB_BEATS-1:0] resident_k;
-  input [ROB_BEATS-1:0] resident_v;
+  input [BUFFER_BEATS-1:0] resident_k;
+  input [BUFFER_BEATS-1:0] resident_v;
   input rd_clear;
   input start_push;
   input start_pop;

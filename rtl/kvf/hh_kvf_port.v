@@ -31,11 +31,13 @@ module hh_kvf_port (
 
   `include "hh_defs.vh"
 
+  parameter BUFFER_BEATS = ROB_BEATS;  // reduced only in proofs
+
   // LOCAL LAYOUTS
-  localparam ROB_ADDR_W = 9;
+  localparam ROB_ADDR_W = $clog2(BUFFER_BEATS);
   localparam NUM_BANKS = 8;
   localparam BANK_W = 3;
-  localparam BANK_ROWS = ROB_BEATS / NUM_BANKS;
+  localparam BANK_ROWS = BUFFER_BEATS / NUM_BANKS;
   localparam ROW_ADDR_W = ROB_ADDR_W - BANK_W;
   localparam BLEN_W = 5;
   localparam OUTST_W = 6;
@@ -73,7 +75,7 @@ module hh_kvf_port (
   input [ROB_ADDR_W-1:0] rd_addr;
   input rd_clear;
   output [KV_DATA_W-1:0] rd_data;
-  output [ROB_BEATS-1:0] resident;
+  output [BUFFER_BEATS-1:0] resident;
 
   // STATUS
   output err_valid;
@@ -94,7 +96,7 @@ module hh_kvf_port (
   wire [BLEN_W-1:0] burst_len = burst[B_LEN_LSB+:BLEN_W];
   wire [ROB_ADDR_W-1:0] burst_rob = burst[B_ROB_LSB+:ROB_ADDR_W];
 
-  reg [ROB_BEATS-1:0] resident_q;
+  reg [BUFFER_BEATS-1:0] resident_q;
 
   // ID FREE LIST
   reg [KV_IDS-1:0] id_free_q;
@@ -419,12 +421,12 @@ module hh_kvf_port (
 
   // RESIDENCY
   // A beat is resident once written or skipped, until the consumer reads it out.
-  reg [ROB_BEATS-1:0] resident_set;
-  reg [ROB_BEATS-1:0] resident_clr;
+  reg [BUFFER_BEATS-1:0] resident_set;
+  reg [BUFFER_BEATS-1:0] resident_clr;
 
   always @(*) begin
-    resident_set = {ROB_BEATS{1'b0}};
-    resident_clr = {ROB_BEATS{1'b0}};
+    resident_set = {BUFFER_BEATS{1'b0}};
+    resident_clr = {BUFFER_BEATS{1'b0}};
     if (wr_valid) begin
       resident_set[wr_addr] = 1'b1;
     end
@@ -438,7 +440,7 @@ module hh_kvf_port (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resident_q <= {ROB_BEATS{1'b0}};
+      resident_q <= {BUFFER_BEATS{1'b0}};
     end else begin
       resident_q <= (resident_q | resident_set) & ~resident_clr;
     end
