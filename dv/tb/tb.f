@@ -15,6 +15,8 @@ dv/checkers/hh_seq_chk.sv
 dv/checkers/hh_bt_chk.sv
 dv/checkers/hh_kvf_chk.sv
 dv/checkers/hh_kvf_ahead_chk.sv
+dv/checkers/hh_kvf_slot_chk.sv
+dv/checkers/hh_kvf_gate_prop_chk.sv
 dv/checkers/hh_deq_chk.sv
 dv/checkers/hh_score_chk.sv
 dv/checkers/hh_out_chk.sv
@@ -23,6 +25,7 @@ dv/checkers/hh_wgt_row_chk.sv
 dv/checkers/hh_mrg_chk.sv
 dv/checkers/hh_cover_chk.sv
 dv/checkers/hh_mport_prop_chk.sv
+dv/checkers/hh_mport_progress_chk.sv
 dv/checkers/hh_cmd_cmpl_prop_chk.sv
 dv/checkers/hh_kvf_ids_chk.sv
 dv/checkers/hh_fifo_prop_chk.sv

@@ -5,4 +5,6 @@
 dv/models/fakeram7_64x256.v
 dv/checkers/hh_kvf_chk.sv
 dv/checkers/hh_kvf_ahead_chk.sv
+dv/checkers/hh_kvf_slot_chk.sv
+dv/checkers/hh_kvf_gate_prop_chk.sv
 dv/unit/kvf/tb_kvf.sv
