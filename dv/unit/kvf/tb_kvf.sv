@@ -1139,6 +1139,14 @@ module tb;
         lat_max = 200;
         build_errors();
       end
+      "latency_drop": begin
+        lat_min = 200;
+        lat_max = 400;
+        gap_pct = 5;
+        arready_pct = 100;
+        stall_pct = 0;
+        build_latency_drop();
+      end
       "throughput": begin
         lat_min = 200;
         lat_max = 400;
@@ -1207,6 +1215,12 @@ module tb;
     if (test_name == "collide" && (rready_low[0] == 0 || rready_low[1] == 0)) begin
       fail("the write queue never filled");
     end
+    if (test_name == "latency_drop") begin
+      $display("beats held for an unread slot while fast: %0d/%0d (K/V), at most %0d slots reserved before",
+               parked_fast[0], parked_fast[1], max_used);
+      if (drop_phase != 2) fail($sformatf("latency phases reached %0d of 2", drop_phase));
+      if (parked_fast[0] + parked_fast[1] == 0) fail("no beat returned into an unread slot while fast");
+    end
     if (test_name == "scales") begin
       $display("scale runs split at 4 KB: %0d", scale_splits);
       if (scale_splits == 0) fail("no scale run crossed 4 KB");
@@ -1274,6 +1288,53 @@ module tb;
       end
     join_none
   endtask
+
+  // One long pass whose memory turns fast in its middle, after spans have
+  // been handed back early, and slow again, then a short job behind it.
+  task automatic build_latency_drop();
+    int j;
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP8, 1, 2, SMODE_HEAD, 0, 12287);
+    end_job(j);
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_INT8, 1, 1, SMODE_HEAD, 0, 299);
+    end_job(j);
+  endtask
+
+  // LATENCY PHASES
+  // Latency is drawn when a burst is accepted. It falls to 1 to 16 cycles
+  // once a third of the long pass has left and spans are handed back, and
+  // rises to 200 to 400 again after two thirds. Due beats return in random
+  // order, so that fast bursts overtake the slow ones still owed and land in
+  // slots whose old beats are unread.
+  int drop_phase = 0;
+  int spans_at_drop = 0;
+  int parked_fast[2] = '{0, 0};
+  int max_used = 0;
+  always @(posedge clk) begin
+    if (rst_n && test_name == "latency_drop") begin
+      if (drop_phase == 0 && keys_out >= 4096 && u_dut.u_ahead.ahead_count_q != 0) begin
+        drop_phase = 1;
+        spans_at_drop = u_dut.u_ahead.ahead_count_q;
+        lat_min = 1;
+        lat_max = 16;
+        $display("%0d: latency falls with %0d slots handed back early, %0d reserved", cycle,
+                 spans_at_drop, u_dut.u_plan.rob_used_q);
+      end else if (drop_phase == 1 && keys_out >= 8192) begin
+        drop_phase = 2;
+        lat_min = 200;
+        lat_max = 400;
+        $display("%0d: latency rises again", cycle);
+      end
+      if (drop_phase == 0 && u_dut.u_plan.rob_used_q > max_used) max_used = u_dut.u_plan.rob_used_q;
+      if (drop_phase == 1) begin
+        if (u_dut.u_kport.in_valid_q && u_dut.u_kport.resident_q[u_dut.u_kport.in_addr_q])
+          parked_fast[0]++;
+        if (u_dut.u_vport.in_valid_q && u_dut.u_vport.resident_q[u_dut.u_vport.in_addr_q])
+          parked_fast[1]++;
+      end
+    end
+  end
 
   task automatic j_throughput();
     int j;
