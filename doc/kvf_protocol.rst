@@ -73,21 +73,84 @@ Decisions it forced
   checker asserts that they are zero when it leaves.
 - A tag is reused only after the job's completion, so a late response cannot
   be charged to the tag's next job.
-- The model frees a slot when the consumer reads it. In ``hh_kvf`` the
-  planner reserves a slot again as soon as its K beat has been read, although
-  the V beat of the slot is read ``V_DELAY`` cycles later. A new V beat for
-  that slot, or a skipped beat, therefore waits in the write queue until the
-  old one has been read. The model leaves this out, and the port bench
-  ``tb_kvf_port.sv`` and the ``short`` test cover it.
-- The planner may also take back a span of 16 slots up to 64 slots ahead of
-  the consumer, once every K and V beat of the span is resident. A beat that a
-  new burst returns into such a slot before the consumer has read it waits in
-  the write queue, as above, so nothing is overwritten. The hand-back is used
-  only inside the consumer's current pass, never with per-token scales, and
-  only while the last sampled latency of both ports is at least 128 cycles,
-  because a faster memory would otherwise find RREADY low. The model leaves
-  this out. ``hh_kvf_ahead_chk`` holds its pointers and counts in every test,
-  and the ``kvf_*`` unit tests run it against short and long latencies.
+- The read model frees a slot when the consumer reads it. The early reuse of
+  slots is the subject of the reservation model below.
+
+Slot reuse
+----------
+
+In ``hh_kvf`` the planner reserves a slot again as soon as its K beat has
+been read, although the V beat of the slot is read ``V_DELAY`` cycles later.
+It may also take back a span of 16 slots up to 64 slots ahead of the gate,
+once every K and V beat of the span is resident. The hand-back is used only
+inside the gate's current pass, never with per-token scales, and only while
+the last sampled latency of both ports is at least 128 cycles. A beat that
+returns into a slot whose previous beat is still unread waits in the port's
+write queue, and RREADY drops while that queue is full.
+
+``model/kvf_rob.m`` follows this with both ports:
+
+- six bursts of two beats through eight slots, so that slots are reserved
+  again while their beats are unread;
+- spans of two slots, handed back up to four slots ahead of the gate;
+- a write queue of two entries per port;
+- a V line that may hold up to four K reads whose V read is still pending.
+
+============== ==============================================================
+rule           action
+============== ==============================================================
+plan burst     the next burst reserves its beats once they fit
+issue          each port issues the planned bursts in order
+return beat    any issued burst returns its next beat while the port's queue
+               has room, and the beat is stored, or queued when its slot
+               still holds an unread beat
+write queue    a queued beat is stored once its slot is free
+read key       the gate reads the next slot once its K and V beats are
+               resident, clears K and hands the slot back unless it was
+               handed back early
+read value     the V line reads and clears the oldest pending slot
+hand back span a span at the hand-back pointer whose K and V beats are all
+               resident is handed back, within the 64-slot limit
+============== ==============================================================
+
+A beat stored over an unread beat, a beat returned for a slot that another
+burst has reserved since, a K or V read of a beat of another burst, a slot
+reserved or handed back twice, and a span handed back before the beats of its
+newest reservation have arrived are all errors. The invariants check the
+reservation count against the pointers and the held slots, and that the
+hand-back pointer is the gate's pointer plus the slots handed back early.
+Deadlock detection is on, and every run must end with every key read on both
+ports. ``make model`` explores 3,580,042 states of this model in 125 seconds.
+
+What it leaves out
+^^^^^^^^^^^^^^^^^^
+
+- Aborts and skipped bursts, IDs and error responses, which the read model
+  holds. A skipped beat waits for its slot as a returned one does.
+- Pass boundaries, per-token scales and the latency samples. The model hands
+  a span back whenever the RTL could, which includes every case that the
+  pass and latency conditions allow.
+- Cycle timing, the banks and the input register of each port. The model
+  counts the V line's lag in K reads instead of cycles.
+
+Decisions it forced
+^^^^^^^^^^^^^^^^^^^
+
+- The early hand-back is safe only while the V line is shorter than the
+  distance between a slot's K read and its next hand-back. With a V line of
+  five pending reads (``V_LAG`` set to 5, one more than ``ROB_BEATS`` less
+  ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous round is still
+  unread. The span counts as resident, it is handed back and reserved again,
+  and the late V beat of the round in between returns into a slot that a newer
+  burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (26) are ahead of
+  the V line and a slot is handed back at least 448 reads after it was read,
+  so the shipped sizes hold this with room. ``hh_kvf_slot_chk`` checks the
+  rule when it is elaborated and checks at every hand-back that both beats of
+  the slot's newest reservation are in.
+- A full write queue never stalls the gate for good, because a queued beat
+  waits for its own slot only. Every slot that the gate reads before that one
+  was handed back resident or has been read already, and the model finds no
+  deadlock with queues of one or two entries.
 
 Counterexamples and their tests
 -------------------------------
@@ -99,7 +162,16 @@ aborted beats skipped without       ``abort_late``: an aborted job's reads
 waiting: a late beat lands in the   return after the next job's bursts
 next job's slot                     were issued, and the next job's keys
                                     are checked
+a span handed back with a stale V   ``latency_drop``: memory latency falls
+beat when the V line is longer      from 200 to 400 cycles to 1 to 16
+than the buffer less the hand-back  while spans are handed back, so new
+limit                               beats return into slots whose old
+                                    beats are unread, and rises again
 =================================== ====================================
+
+The shipped sizes keep the second counterexample out of reach, so its test
+drives the nearest case that the RTL allows, and ``hh_kvf_slot_chk`` checks the
+hand-back rule in every test.
 
 The abort test also raises an abort with all 32 K IDs outstanding and runs
 further jobs on the same tags afterwards.

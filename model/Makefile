@@ -3,7 +3,7 @@ RUMUR ?= rumur
 CC ?= gcc
 CFLAGS ?= -O2 -mcx16
 
-MODELS := kvf_read
+MODELS := kvf_read kvf_rob
 
 .PHONY: all clean
 all: $(addprefix $(BUILD)/,$(addsuffix .log,$(MODELS)))
