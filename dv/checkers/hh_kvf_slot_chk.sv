@@ -10,6 +10,7 @@ module hh_kvf_slot_chk (
   localparam int BEATS = ROB_BEATS;
   localparam int MAX_FREE = 16;
   localparam int AHEAD_BEATS = 64;
+  localparam int ITEM_ROB_LSB = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,6 +102,8 @@ module hh_kvf_slot_chk (
 
   // CHECK FLAGS
   logic reserve_held;
+  logic reserve_third;
+  logic [8:0] alloc_q;
   logic free_unheld;
   logic free_early;
   logic [1:0] store_owner_bad;
@@ -112,6 +115,7 @@ module hh_kvf_slot_chk (
   always_comb begin
     logic [8:0] slot;
     reserve_held = 1'b0;
+    reserve_third = 1'b0;
     free_unheld = 1'b0;
     free_early = 1'b0;
     store_owner_bad = '0;
@@ -122,6 +126,7 @@ module hh_kvf_slot_chk (
       for (int b = 0; b <= int'(burst_len); b++) begin
         slot = burst_rob + 9'(b);
         if (held_q[slot]) reserve_held = 1'b1;
+        if (2'(rsv_q[slot] - rd_q[0][slot]) > 2'd1) reserve_third = 1'b1;
       end
     end
     for (int n = 0; n < MAX_FREE; n++) begin
@@ -141,8 +146,12 @@ module hh_kvf_slot_chk (
                  != rsv_serial_q[wr_addr[p]][2'(arr_q[p][wr_addr[p]] + 2'd1)])
           store_owner_bad[p] = 1'b1;
       end
-      if (skip[p] && skip_serial_q[p] != rsv_serial_q[skip_addr[p]][2'(arr_q[p][skip_addr[p]] + 2'd1)])
-        store_owner_bad[p] = 1'b1;
+      if (skip[p]) begin
+        slot = skip_addr[p];
+        if (skip_serial_q[p] != rsv_serial_q[slot][2'(arr_q[p][slot]+2'd1)]) begin
+          store_owner_bad[p] = 1'b1;
+        end
+      end
       if (clear[p] && arr_q[p][clear_addr[p]] == rd_q[p][clear_addr[p]]) read_empty[p] = 1'b1;
     end
     // a slot the gate has passed, with no newer reservation, is handed back by then
@@ -159,6 +168,7 @@ module hh_kvf_slot_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_ptr_q <= '0;
+      alloc_q <= '0;
       held_q <= '0;
       serial_q <= 0;
       pop_serial_q <= '{0, 0};
@@ -182,6 +192,7 @@ module hh_kvf_slot_chk (
           rsv_serial_q[9'(burst_rob+9'(b))][2'(rsv_q[9'(burst_rob+9'(b))]+2'd1)] <= serial_q;
         end
         serial_q <= serial_q + 1;
+        alloc_q  <= burst_rob + 9'(burst_len) + 9'd1;
       end
       for (int p = 0; p < 2; p++) begin
         if (issue[p] || skip_start[p]) pop_serial_q[p] <= pop_serial_q[p] + 1;
@@ -211,11 +222,21 @@ module hh_kvf_slot_chk (
   a_park_v :
   assert property (park[1] |-> park_found[1]);
 
-  // Every stored beat was taken for its slot and belongs to the slot's oldest reservation without one.
+  // Every stored beat was taken for its slot and belongs to the slot's oldest
+  // reservation that has no beat yet.
   a_store_known :
   assert property (store_unknown == 2'b00);
   a_store_owner :
   assert property (store_owner_bad == 2'b00);
+
+  // Bursts and items start at the allocation pointer, and at most two
+  // reservations of a slot wait for the gate.
+  a_reserve_at_alloc :
+  assert property (reserve |-> burst_rob == alloc_q);
+  a_item_at_alloc :
+  assert property (hh_kvf.item_push |-> hh_kvf.item_in[ITEM_ROB_LSB+:9] == alloc_q);
+  a_two_waiting :
+  assert property (!reserve_third);
 
   // Reservations never exceed the buffer, and every slot is handed back exactly once.
   a_reserve_free :
@@ -229,7 +250,8 @@ module hh_kvf_slot_chk (
   a_used_count :
   assert property (hh_kvf.u_plan.rob_used_q == held_count && held_count <= BEATS);
 
-  // The gate and the V line read only resident beats, so each gets the beat of the reservation it reads.
+  // The gate and the V line read only resident beats, so each gets the beat of
+  // the reservation it reads.
   a_read_k_resident :
   assert property (!read_empty[0]);
   a_read_v_resident :

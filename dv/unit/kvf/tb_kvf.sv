@@ -204,6 +204,10 @@ module tb;
   bit early_release = 1'b0;
   int resets_done = 0;
   bit debug = 1'b0;
+  int drop_phase = 0;  // latency_drop: slow, fast, slow again
+  int spans_at_drop = 0;
+  int parked_fast[2] = '{0, 0};
+  int max_used = 0;
 
   // JOBS, PASSES AND PAGES
   typedef struct {
@@ -1216,10 +1220,13 @@ module tb;
       fail("the write queue never filled");
     end
     if (test_name == "latency_drop") begin
-      $display("beats held for an unread slot while fast: %0d/%0d (K/V), at most %0d slots reserved before",
-               parked_fast[0], parked_fast[1], max_used);
+      $display(
+          "beats held for an unread slot while fast: %0d/%0d (K/V), %0d slots reserved at most",
+          parked_fast[0], parked_fast[1], max_used);
       if (drop_phase != 2) fail($sformatf("latency phases reached %0d of 2", drop_phase));
-      if (parked_fast[0] + parked_fast[1] == 0) fail("no beat returned into an unread slot while fast");
+      if (parked_fast[0] + parked_fast[1] == 0) begin
+        fail("no beat returned into an unread slot while fast");
+      end
     end
     if (test_name == "scales") begin
       $display("scale runs split at 4 KB: %0d", scale_splits);
@@ -1307,10 +1314,6 @@ module tb;
   // rises to 200 to 400 again after two thirds. Due beats return in random
   // order, so that fast bursts overtake the slow ones still owed and land in
   // slots whose old beats are unread.
-  int drop_phase = 0;
-  int spans_at_drop = 0;
-  int parked_fast[2] = '{0, 0};
-  int max_used = 0;
   always @(posedge clk) begin
     if (rst_n && test_name == "latency_drop") begin
       if (drop_phase == 0 && keys_out >= 4096 && u_dut.u_ahead.ahead_count_q != 0) begin
@@ -1326,7 +1329,9 @@ module tb;
         lat_max = 400;
         $display("%0d: latency rises again", cycle);
       end
-      if (drop_phase == 0 && u_dut.u_plan.rob_used_q > max_used) max_used = u_dut.u_plan.rob_used_q;
+      if (drop_phase == 0 && u_dut.u_plan.rob_used_q > max_used) begin
+        max_used = u_dut.u_plan.rob_used_q;
+      end
       if (drop_phase == 1) begin
         if (u_dut.u_kport.in_valid_q && u_dut.u_kport.resident_q[u_dut.u_kport.in_addr_q])
           parked_fast[0]++;
