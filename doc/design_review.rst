@@ -244,3 +244,16 @@ known-issues list in the README carries every row that is not yet covered.
        reviewer's case.
      - ``fp_unit`` (the case and its neighbour as directed pairs)
      - passes
+   * - F-1
+     - Found by the slot-reuse protocol model. A span whose V beat of the
+       previous round is still in the V line counts as resident. It is handed
+       back and reserved again, and the V beat of the round in between then
+       returns into a slot that a newer burst owns. This needs a V line longer
+       than the buffer less the hand-back limit (26 reads against 448 in the
+       shipped unit).
+     - none at the shipped sizes
+     - The rule is stated in the K/V read protocol note. ``hh_kvf_slot_chk``
+       checks it at elaboration and checks every hand-back at run time.
+     - ``make model`` (``kvf_rob``, which fails with ``V_LAG`` set to 5),
+       ``make formal`` (``hh_kvf_ahead``), ``kvf_latency_drop``
+     - passes

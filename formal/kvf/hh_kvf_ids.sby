@@ -1,6 +1,7 @@
 [tasks]
 ids
 count
+store
 
 [options]
 mode prove
@@ -11,10 +12,14 @@ abc pdr
 [script]
 ids: read_slang -DPROVE_IDS -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
 count: read_slang -DPROVE_COUNT -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
+store: read_slang -DPROVE_STORE -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
 prep -top hh_kvf_ids_prove
 flatten
-cutpoint t:$mem_v2
-cutpoint w:dut.rready w:dut.skip_step
+ids: cutpoint t:$mem_v2
+ids: cutpoint w:dut.rready w:dut.skip_step
+count: cutpoint t:$mem_v2
+count: cutpoint w:dut.rready w:dut.skip_step
+store: cutpoint t:$mem_v2 n:*u_tile* %i
 async2sync
 
 [files]

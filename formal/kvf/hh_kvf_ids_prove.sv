@@ -1,4 +1,4 @@
-// Proof harness of the read-ID free list of hh_kvf_port: no ID is held twice.
+// Proof harness of hh_kvf_port: read IDs held once, and every beat stored once in its own slot.
 module hh_kvf_ids_prove (
     input        clk,
     input        rst_n,
@@ -31,7 +31,8 @@ module hh_kvf_ids_prove (
   wire [23:0] outst_tag;
   wire [5:0] outst;
 
-  // Read data never reaches an ID, so it is left free.
+  // Each beat carries the slot that the ID table names for it on arrival,
+  // so that the store can be checked against it.
   hh_kvf_port dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -48,7 +49,7 @@ module hh_kvf_ids_prove (
       .rvalid     (rvalid),
       .rready     (rready),
       .rid        (rid),
-      .rdata      (1024'd0),
+      .rdata      ({1015'd0, dut.r_addr}),
       .rresp      (rresp),
       .rlast      (rlast),
       .rd_en      (rd_en),
@@ -95,6 +96,16 @@ module hh_kvf_ids_prove (
       // an ID is presented only when free
       if (arvalid) assert (!held_q[arid] || (r_take && rlast && rid == arid));
       if (ar_take) assert (!held_q[arid]);
+`endif
+`ifdef PROVE_STORE
+      // a beat is stored in its own slot, never over a resident beat, and a
+      // beat that cannot be stored at once always finds a queue entry
+      if (dut.wr_valid) begin
+        assert (dut.wr_data[8:0] == dut.wr_addr);
+        assert (!dut.resident_q[dut.wr_addr]);
+      end
+      if (dut.skip_step) assert (!dut.resident_q[dut.skip_addr_q]);
+      if (dut.park) assert (dut.park_found);
 `endif
 `ifdef PROVE_COUNT
       // the outstanding count is the number of bursts open on the bus

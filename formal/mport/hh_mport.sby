@@ -2,12 +2,14 @@
 route
 ar
 w
+progress
 
 [options]
 mode prove
 route: depth 8
 ar: depth 16
 w: depth 16
+progress: depth 16
 
 [engines]
 abc pdr
@@ -16,6 +18,7 @@ abc pdr
 route: read_slang -DPROVE_ROUTE -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
 ar: read_slang -DPROVE_AR -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
 w: read_slang -DPROVE_W -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+progress: read_slang -DPROVE_PROGRESS -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
 prep -top hh_mport_prove
 async2sync
 

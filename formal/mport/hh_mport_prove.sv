@@ -31,6 +31,8 @@ module hh_mport_prove (
   localparam NUM_RD = 5;
   localparam ID_CMD = 3'd0;
   localparam ID_MRG = 3'd3;
+  localparam AR_WAIT_MAX = 4'd5;  // four other readers ahead in the round
+  localparam AW_WAIT_MAX = 4'd2;  // the other writer ahead
 
   // CLIENTS
   // Every reader sees the same address and length inputs, which costs no
@@ -204,6 +206,26 @@ module hh_mport_prove (
   wire aw_mrg = (mp_awid == ID_MRG);
   wire w_mrg = mp_wdata[0];
 
+  // PROGRESS
+  // Cycles in which a client's request waits in its slot while the arbiter
+  // could pass one on: the request queue has room and, for writes, so has the
+  // W order queue. With the bus always ready the AR queue always has room.
+  reg [3:0] ar_wait_q[0:NUM_RD-1];
+  reg [3:0] aw_wait_q[0:1];
+  integer k;
+
+  always @(posedge clk) begin
+    for (k = 0; k < NUM_RD; k = k + 1) begin
+      if (!rst_n || ar_ready[k]) ar_wait_q[k] <= 4'd0;
+      else if (dut.ar_in_ready && ar_wait_q[k] != 4'd15) ar_wait_q[k] <= ar_wait_q[k] + 4'd1;
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      if (!rst_n || aw_ready[k]) aw_wait_q[k] <= 4'd0;
+      else if (dut.aw_in_ready && dut.wq_in_ready && aw_wait_q[k] != 4'd15)
+        aw_wait_q[k] <= aw_wait_q[k] + 4'd1;
+    end
+  end
+
   wire ar_pick_now = !ar_pick_q && pick_ar_in && ar_take[pick_client];
   wire aw_pick_now = !aw_pick_q && pick_aw_in && aw_bus && (diff_q >= 0);
   wire w_pick_now = !w_pick_q && pick_w_in && w_first && (diff_q <= 0);
@@ -344,6 +366,11 @@ module hh_mport_prove (
         assert (mp_araddr == ar_pick_addr_q);
         assert (mp_arlen == ar_pick_len_q);
       end
+`endif
+`ifdef PROVE_PROGRESS
+      // a request leaves its slot within the stated number of such cycles
+      for (i = 0; i < NUM_RD; i = i + 1) assert (ar_wait_q[i] <= AR_WAIT_MAX);
+      for (i = 0; i < 2; i = i + 1) assert (aw_wait_q[i] <= AW_WAIT_MAX);
 `endif
 `ifdef PROVE_W
       // AW requests and W beats counted per writer

@@ -1,0 +1,131 @@
+// Proof harness of entry-gate progress: resident keys and credited STARTs pass within a bound.
+module hh_kvf_gate_prove (
+    input         clk,
+    input         rst_n,
+    input [  3:0] abort_vec,
+    input [  3:0] tag_busy,
+    input         item_valid,
+    input [ 48:0] item,
+    input [511:0] resident_k,
+    input [511:0] resident_v,
+    input         skey_valid,
+    input         sval_valid,
+    input         deq_q_loaded,
+    input         out_release
+);
+
+  `include "hh_pipe.vh"
+
+  localparam VLINE = V_DELAY + 1;
+
+  wire item_pop;
+  wire scale_pop;
+  wire cmd_valid;
+  wire [1:0] cmd_kind;
+  wire [1:0] cmd_tag;
+  wire [23:0] cmd_pos;
+  wire cmd_read;
+  wire [8:0] cmd_addr;
+  wire cmd_clear;
+  wire [2:0] cmd_op;
+  wire cmd_half;
+  wire cmd_chunk;
+  wire cmd_last;
+  wire [31:0] cmd_kscale;
+  wire [31:0] cmd_vscale;
+  wire two_chunks;
+  wire token_scales;
+  wire job_end_valid;
+  wire [1:0] job_end_tag;
+
+  // V LINE
+  // hh_kvf replays every K command on V through a line of VLINE stages, and
+  // the gate starts a pass only when the line is empty.
+  reg [VLINE-1:0] vline_q;
+  wire vline_busy = |vline_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) vline_q <= {VLINE{1'b0}};
+    else vline_q <= {vline_q[VLINE-2:0], cmd_read || cmd_clear};
+  end
+
+  hh_kvf_gate u_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort_vec    (abort_vec),
+      .tag_busy     (tag_busy),
+      .item_valid   (item_valid),
+      .item_pop     (item_pop),
+      .item         (item),
+      .resident_k   (resident_k),
+      .resident_v   (resident_v),
+      .skey_valid   (skey_valid),
+      .skey_data    (256'd0),
+      .sval_valid   (sval_valid),
+      .sval_data    (256'd0),
+      .scale_pop    (scale_pop),
+      .deq_q_loaded (deq_q_loaded),
+      .out_release  (out_release),
+      .vline_busy   (vline_busy),
+      .cmd_valid    (cmd_valid),
+      .cmd_kind     (cmd_kind),
+      .cmd_tag      (cmd_tag),
+      .cmd_pos      (cmd_pos),
+      .cmd_read     (cmd_read),
+      .cmd_addr     (cmd_addr),
+      .cmd_clear    (cmd_clear),
+      .cmd_op       (cmd_op),
+      .cmd_half     (cmd_half),
+      .cmd_chunk    (cmd_chunk),
+      .cmd_last     (cmd_last),
+      .cmd_kscale   (cmd_kscale),
+      .cmd_vscale   (cmd_vscale),
+      .two_chunks   (two_chunks),
+      .token_scales (token_scales),
+      .job_end_valid(job_end_valid),
+      .job_end_tag  (job_end_tag)
+  );
+
+  // WAITS
+  // A key is ready when the head item is a page, every K and V beat of its
+  // next key is resident and its scales are in. A START is ready when its
+  // query credit is in and the previous pass has been released.
+  wire key_ready = u_gate.head_data && u_gate.key_resident && u_gate.scales_ready;
+  wire start_ready = item_valid && (item[1:0] == 2'd1) && (u_gate.credit_q != 3'd0)
+      && u_gate.released && !u_gate.key_busy_q;
+
+  reg [1:0] busy_run_q;  // cycles in a row inside one key
+  reg [5:0] start_wait_q;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_gate.key_busy_q) busy_run_q <= 2'd0;
+    else if (busy_run_q != 2'd3) busy_run_q <= busy_run_q + 2'd1;
+    if (!rst_n || !start_ready || u_gate.start_go) start_wait_q <= 6'd0;
+    else if (start_wait_q != 6'd63) start_wait_q <= start_wait_q + 6'd1;
+  end
+
+  // PROPERTIES
+  reg started_q;
+  initial started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+    assume (rst_n == started_q);
+    // at most two query banks, so at most two credits ahead
+    if (u_gate.credit_q == 3'd2) assume (!deq_q_loaded);
+    if (started_q && rst_n) begin
+`ifdef PROVE_KEY
+      // a ready key has its first beat read in this cycle, or the gate is
+      // still reading the beats of the key before it
+      if (key_ready) assert (u_gate.key_go || u_gate.key_busy_q);
+      // a key's beats are read on consecutive cycles, at most four of them
+      if (u_gate.key_busy_q) assert (busy_run_q < 2'd3);
+`endif
+`ifdef PROVE_START
+      // a ready START passes once the V line has drained
+      assert (start_wait_q <= VLINE + 1);
+`endif
+    end
+  end
+
+endmodule

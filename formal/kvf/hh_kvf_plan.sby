@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . hh_fifo.v hh_kvf_mul.v hh_kvf_plan.v hh_kvf_plan_prove.sv --top hh_kvf_plan_prove
+prep -top hh_kvf_plan_prove
+async2sync
+
+[files]
+../../rtl/include/hh_defs.vh
+../../rtl/include/hh_stream.vh
+../../rtl/common/hh_fifo.v
+../../rtl/kvf/hh_kvf_mul.v
+../../rtl/kvf/hh_kvf_plan.v
+hh_kvf_plan_prove.sv

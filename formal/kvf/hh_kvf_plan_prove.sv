@@ -1,0 +1,101 @@
+// Proof harness of the reorder-buffer reservations of hh_kvf_plan at full size.
+module hh_kvf_plan_prove (
+    input         clk,
+    input         rst_n,
+    input [  3:0] abort_vec,
+    input [ 31:0] page_stride,
+    input [ 31:0] scale_stride,
+    input         seq_kvf_rec_valid,
+    input [714:0] seq_kvf_rec,
+    input         bt_page_valid,
+    input [ 71:0] bt_page,
+    input         burst_room,
+    input         item_room,
+    input         sreq_room,
+    input [  4:0] rob_free,
+    input         sring_free_k,
+    input         sring_free_v
+);
+
+  localparam BEATS = 512;
+
+  wire kvf_rec_pop;
+  wire kvf_page_ready;
+  wire kburst_push;
+  wire vburst_push;
+  wire [63:0] burst;
+  wire item_push;
+  wire [48:0] item;
+  wire sreq_push;
+  wire [62:0] sreq;
+
+  hh_kvf_plan dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort_vec        (abort_vec),
+      .page_stride      (page_stride),
+      .scale_stride     (scale_stride),
+      .seq_kvf_rec_valid(seq_kvf_rec_valid),
+      .kvf_rec_pop      (kvf_rec_pop),
+      .seq_kvf_rec      (seq_kvf_rec),
+      .bt_page_valid    (bt_page_valid),
+      .kvf_page_ready   (kvf_page_ready),
+      .bt_page          (bt_page),
+      .kburst_push      (kburst_push),
+      .vburst_push      (vburst_push),
+      .burst_room       (burst_room),
+      .burst            (burst),
+      .item_push        (item_push),
+      .item_room        (item_room),
+      .item             (item),
+      .sreq_push        (sreq_push),
+      .sreq_room        (sreq_room),
+      .sreq             (sreq),
+      .rob_free         (rob_free),
+      .sring_free_k     (sring_free_k),
+      .sring_free_v     (sring_free_v)
+  );
+
+  // LEDGER
+  // Slots are reserved from the allocation pointer on and handed back in the
+  // same order, so a count and a pointer hold the whole ledger.
+  reg  [8:0] alloc_q;
+  reg  [9:0] used_q;
+  wire [9:0] burst_beats = {5'd0, burst[6:2]} + 10'd1;
+  wire [9:0] added = kburst_push ? burst_beats : 10'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_q <= 9'd0;
+      used_q  <= 10'd0;
+    end else begin
+      alloc_q <= alloc_q + added[8:0];
+      used_q  <= used_q + added - {5'd0, rob_free};
+    end
+  end
+
+  // PROPERTIES
+  reg started_q;
+  initial started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+    assume (rst_n == started_q);
+    if (started_q && rst_n) begin
+      // the early free hands back at most what is reserved, at most 16 slots a cycle
+      assume ({5'd0, rob_free} <= used_q && rob_free <= 5'd16);
+      // both ports take the same bursts
+      assert (kburst_push == vburst_push);
+      // a burst is reserved at the allocation pointer and only when it fits
+      if (kburst_push) begin
+        assert (burst[15:7] == alloc_q);
+        assert (used_q + burst_beats <= BEATS);
+      end
+      // the gate starts every item where its reservation starts
+      if (item_push) assert (item[24:16] == alloc_q);
+      // the planner's own count is exact
+      assert (dut.rob_used_q == used_q);
+    end
+  end
+
+endmodule
