@@ -4,13 +4,15 @@ K/V read protocol model
 The K and V ports of ``hh_kvf`` keep up to 32 bursts in flight each, with
 returns in any order and interleaved between IDs, while keys leave in stream
 order and jobs may be aborted with reads outstanding. We checked this protocol
-in Murphi before writing the reorder buffer and the ID logic. The model is
-``model/kvf_read.m`` and ``make model`` runs it with Rumur.
+in Murphi before writing the reorder buffer and the ID logic. The read model
+is ``model/kvf_read.m``. A second model, ``model/kvf_rob.m``, covers the reuse
+of reorder-buffer slots that the early hand-back brought in. ``make model``
+runs both with Rumur.
 
 What the model holds
 --------------------
 
-The model is one port at the smallest size at which requests collide:
+The read model is one port at the smallest size at which requests collide:
 
 - three jobs on two tags, so that job 2 reuses the tag of job 0;
 - three bursts of two beats, one per job, and two IDs;
@@ -49,9 +51,10 @@ What it leaves out
 - Scale reads on the M port. They use one ID, so their responses return in
   order, and they are reserved and consumed like the K and V beats.
 - The second port. K and V are planned alike and share the reservation
-  pointer, and each has its own IDs.
+  pointer, and each has its own IDs. The slot-reuse model holds both.
 - The banked RAM and its write queue, which change when a beat becomes
-  resident but not which slot it goes to.
+  resident but not which slot it goes to. The slot-reuse model holds the
+  write queue.
 - Reset, the entry gate's credits and release, keys of more than one beat and
   all cycle timing.
 
@@ -110,7 +113,7 @@ read key       the gate reads the next slot once its K and V beats are
                handed back early
 read value     the V line reads and clears the oldest pending slot
 hand back span a span at the hand-back pointer whose K and V beats are all
-               resident is handed back, within the 64-slot limit
+               resident is handed back, within the hand-back limit
 ============== ==============================================================
 
 A beat stored over an unread beat, a beat returned for a slot that another
@@ -139,8 +142,8 @@ Decisions it forced
 - The early hand-back is safe only while the V line is shorter than the
   distance between a slot's K read and its next hand-back. With a V line of
   five pending reads (``V_LAG`` set to 5, one more than ``ROB_BEATS`` less
-  ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous round is still
-  unread. The span counts as resident, it is handed back and reserved again,
+  ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous
+  round is still unread. The span counts as resident, it is handed back and reserved again,
   and the late V beat of the round in between returns into a slot that a newer
   burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (26) are ahead of
   the V line and a slot is handed back at least 448 reads after it was read,
