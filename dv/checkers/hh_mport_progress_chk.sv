@@ -19,6 +19,7 @@ module hh_mport_progress_chk (
   logic [1:0] aw_ready;
   logic [3:0] ar_wait_q[NUM_RD];
   logic [3:0] aw_wait_q[2];
+  logic bus_ready_q;  // ARREADY high in every cycle since reset
 
   assign ar_ready = {
     hh_mport.mp_kvf_arready,
@@ -31,9 +32,11 @@ module hh_mport_progress_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bus_ready_q <= 1'b1;
       for (int c = 0; c < NUM_RD; c++) ar_wait_q[c] <= '0;
       for (int w = 0; w < 2; w++) aw_wait_q[w] <= '0;
     end else begin
+      bus_ready_q <= bus_ready_q && hh_mport.mg_arready;
       for (int c = 0; c < NUM_RD; c++) begin
         if (ar_ready[c]) ar_wait_q[c] <= '0;
         else if (hh_mport.ar_in_ready && ar_wait_q[c] != 4'd15) ar_wait_q[c] <= ar_wait_q[c] + 4'd1;
@@ -50,6 +53,11 @@ module hh_mport_progress_chk (
   assert property (ar_wait_q[0] <= AR_WAIT_MAX && ar_wait_q[1] <= AR_WAIT_MAX
                    && ar_wait_q[2] <= AR_WAIT_MAX && ar_wait_q[3] <= AR_WAIT_MAX
                    && ar_wait_q[4] <= AR_WAIT_MAX);
+  // While the bus has accepted every request, the AR queue has room, so the
+  // read bound is then a bound in cycles.
+  a_ar_room :
+  assert property (bus_ready_q && hh_mport.mg_arready |-> hh_mport.ar_in_ready);
+
   a_aw_granted :
   assert property (aw_wait_q[0] <= AW_WAIT_MAX && aw_wait_q[1] <= AW_WAIT_MAX);
 

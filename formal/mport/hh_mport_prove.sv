@@ -212,6 +212,7 @@ module hh_mport_prove (
   // W order queue. With the bus always ready the AR queue always has room.
   reg [3:0] ar_wait_q[0:NUM_RD-1];
   reg [3:0] aw_wait_q[0:1];
+  reg bus_ready_q;  // ARREADY high in every cycle since reset
   integer k;
 
   always @(posedge clk) begin
@@ -219,6 +220,7 @@ module hh_mport_prove (
       if (!rst_n || ar_ready[k]) ar_wait_q[k] <= 4'd0;
       else if (dut.ar_in_ready && ar_wait_q[k] != 4'd15) ar_wait_q[k] <= ar_wait_q[k] + 4'd1;
     end
+    bus_ready_q <= !rst_n || (bus_ready_q && mg_arready);
     for (k = 0; k < 2; k = k + 1) begin
       if (!rst_n || aw_ready[k]) aw_wait_q[k] <= 4'd0;
       else if (dut.aw_in_ready && dut.wq_in_ready && aw_wait_q[k] != 4'd15)
@@ -371,6 +373,8 @@ module hh_mport_prove (
       // a request leaves its slot within the stated number of such cycles
       for (i = 0; i < NUM_RD; i = i + 1) assert (ar_wait_q[i] <= AR_WAIT_MAX);
       for (i = 0; i < 2; i = i + 1) assert (aw_wait_q[i] <= AW_WAIT_MAX);
+      // while the bus has accepted every request, the AR queue has room
+      if (bus_ready_q && mg_arready) assert (dut.ar_in_ready);
 `endif
 `ifdef PROVE_W
       // AW requests and W beats counted per writer
