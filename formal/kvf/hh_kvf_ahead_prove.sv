@@ -7,7 +7,6 @@ module hh_kvf_ahead_prove (
     input       plan_start,
     input       read_go,
     input       start_go,
-    input       token_scales,
     input [7:0] arrive_k,
     input [7:0] arrive_v
 );
@@ -121,7 +120,6 @@ module hh_kvf_ahead_prove (
       .start_push  (start_push),
       .start_pop   (start_pop),
       .start_slot  (alloc_q),
-      .token_scales(token_scales),
       .k_ar_take   (1'b0),
       .k_ar_id     (5'd0),
       .k_r_take    (1'b0),

@@ -34,7 +34,6 @@ module hh_kvf_gate_prove (
   wire [31:0] cmd_kscale;
   wire [31:0] cmd_vscale;
   wire two_chunks;
-  wire token_scales;
   wire job_end_valid;
   wire [1:0] job_end_tag;
 
@@ -81,7 +80,6 @@ module hh_kvf_gate_prove (
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
-      .token_scales (token_scales),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );
