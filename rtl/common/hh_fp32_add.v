@@ -12,28 +12,47 @@ module hh_fp32_add (
   localparam SUM_W = 28;  // carry, 24 significant bits, guard, round, sticky
 
   // STAGE 1: ORDER, ALIGN, ADD
-  wire a_zero = (a[30:23] == 8'd0);
-  wire b_zero = (b[30:23] == 8'd0);
-  wire a_special = (a[30:23] == 8'hFF);
-  wire b_special = (b[30:23] == 8'hFF);
+  wire [7:0] a_exp = a[30:23];
+  wire [7:0] b_exp = b[30:23];
+  wire a_zero = (a_exp == 8'd0);
+  wire b_zero = (b_exp == 8'd0);
+  wire a_special = (a_exp == 8'hFF);
+  wire b_special = (b_exp == 8'hFF);
 
   // A flushed operand is a true zero, so it always loses the ordering.
   wire [30:0] a_mag = a_zero ? 31'd0 : a[30:0];
   wire [30:0] b_mag = b_zero ? 31'd0 : b[30:0];
+  wire [23:0] a_mant = {!a_zero, a_mag[22:0]};
+  wire [23:0] b_mant = {!b_zero, b_mag[22:0]};
   wire swap = (b_mag > a_mag);
-  wire [30:0] big_mag = swap ? b_mag : a_mag;
-  wire [30:0] small_mag = swap ? a_mag : b_mag;
+  wire [23:0] big_mant = swap ? b_mant : a_mant;
+  wire [23:0] small_mant = swap ? a_mant : b_mant;
   wire big_sign = swap ? b[31] : a[31];
   wire subtract = (a[31] ^ b[31]);
 
-  wire big_zero = (big_mag[30:23] == 8'd0);
-  wire small_zero = (small_mag[30:23] == 8'd0);
-  wire [23:0] big_mant = {!big_zero, big_mag[22:0]};
-  wire [23:0] small_mant = {!small_zero, small_mag[22:0]};
-  wire [7:0] shift = big_mag[30:23] - small_mag[30:23];
+  // The shift is the exponent distance, formed beside the ordering instead of
+  // behind it. Equal exponents shift by 0 whichever operand is larger.
+  wire [8:0] exp_diff = {1'b0, a_exp} - {1'b0, b_exp};
+  wire [7:0] big_exp = exp_diff[8] ? b_exp : a_exp;
+  wire [7:0] exp_dist = exp_diff[8] ? (b_exp - a_exp) : exp_diff[7:0];
+  wire [4:0] shift = (exp_dist > 8'd26) ? 5'd26 : exp_dist[4:0];
 
-  wire [49:0] small_wide = {small_mant, 26'd0} >> ((shift > 8'd26) ? 8'd26 : shift);
-  wire [SUM_W-1:0] small_align = {1'b0, small_wide[49:24], |small_wide[23:0]};
+  // Bits j <= shift - 3 of the small significand fall below the round bit.
+  // Their sticky OR is taken beside the shifter, from a decoded mask.
+  wire [23:0] drop_mask;
+  genvar j;
+  generate
+    for (j = 0; j < 24; j = j + 1) begin : g_drop
+      assign drop_mask[j] = (shift >= j + 3);
+    end
+  endgenerate
+  wire sticky_in = |(small_mant & drop_mask);
+
+  // Bits [23:0] of the shifted word go to the sticky bit above.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [49:0] small_wide = {small_mant, 26'd0} >> shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SUM_W-1:0] small_align = {1'b0, small_wide[49:24], sticky_in};
   wire [SUM_W-1:0] big_align = {1'b0, big_mant, 3'd0};
   wire [SUM_W-1:0] sum = subtract ? (big_align - small_align) : (big_align + small_align);
 
@@ -44,7 +63,7 @@ module hh_fp32_add (
 
   always @(posedge clk) begin
     sum_s1  <= sum;
-    exp_s1  <= {2'b00, big_mag[30:23]};
+    exp_s1  <= {2'b00, big_exp};
     sign_s1 <= big_sign;
     nan_s1  <= a_special || b_special;
   end

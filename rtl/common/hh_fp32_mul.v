@@ -1,5 +1,7 @@
-// FP32 multiplier in two stages, rounded as R32 of the arithmetic specification.
-module hh_fp32_mul (
+// FP32 multiplier in two or three stages, rounded as R32 of the arithmetic specification.
+module hh_fp32_mul #(
+    parameter PRODUCT_STAGES = 1  // 2 splits the significand product over two stages
+) (
     input         clk,
     input  [31:0] a,
     input  [31:0] b,
@@ -10,55 +12,88 @@ module hh_fp32_mul (
   localparam [30:0] MAX_MAG = 31'h7F7F_FFFF;
   localparam [9:0] EXP_BIAS = 10'd127;
   localparam [9:0] EXP_LIMIT = 10'd255;
+  localparam HALF_W = 12;
+  localparam PART_W = 24 + HALF_W;
+  localparam FLAGS_W = 13;  // exponent, sign, NaN, zero
 
   // STAGE 1: UNPACK AND MULTIPLY
-  wire        a_zero = (a[30:23] == 8'd0);
-  wire        b_zero = (b[30:23] == 8'd0);
-  wire        a_special = (a[30:23] == 8'hFF);
-  wire        b_special = (b[30:23] == 8'hFF);
-  wire [23:0] a_mant = {1'b1, a[22:0]};
-  wire [23:0] b_mant = {1'b1, b[22:0]};
+  wire               a_zero = (a[30:23] == 8'd0);
+  wire               b_zero = (b[30:23] == 8'd0);
+  wire               a_special = (a[30:23] == 8'hFF);
+  wire               b_special = (b[30:23] == 8'hFF);
+  wire [       23:0] a_mant = {1'b1, a[22:0]};
+  wire [       23:0] b_mant = {1'b1, b[22:0]};
+  wire [        9:0] exp_sum = {2'b00, a[30:23]} + {2'b00, b[30:23]} - EXP_BIAS;
+  wire [FLAGS_W-1:0] flags = {exp_sum, a[31] ^ b[31], a_special || b_special, a_zero || b_zero};
 
-  reg  [47:0] prod_s1;
-  reg  [ 9:0] exp_s1;
-  reg         sign_s1;
-  reg         nan_s1;
-  reg         zero_s1;
+  wire [       47:0] prod_full;
+  wire [FLAGS_W-1:0] flags_full;
 
-  always @(posedge clk) begin
-    prod_s1 <= a_mant * b_mant;
-    exp_s1  <= {2'b00, a[30:23]} + {2'b00, b[30:23]} - EXP_BIAS;
-    sign_s1 <= a[31] ^ b[31];
-    nan_s1  <= a_special || b_special;
-    zero_s1 <= a_zero || b_zero;
-  end
+  generate
+    if (PRODUCT_STAGES == 2) begin : g_split
+      // Two 24 x 12 products leave room for a wide fanout of either operand.
+      reg [ PART_W-1:0] low_s1;
+      reg [ PART_W-1:0] high_s1;
+      reg [FLAGS_W-1:0] flags_s1;
+      always @(posedge clk) begin
+        low_s1   <= a_mant * b_mant[HALF_W-1:0];
+        high_s1  <= a_mant * b_mant[23:HALF_W];
+        flags_s1 <= flags;
+      end
 
-  // STAGE 2: NORMALIZE, ROUND, PACK
-  wire        carry = prod_s1[47];
-  wire [22:0] frac_pre = carry ? prod_s1[46:24] : prod_s1[45:23];
-  wire        guard = carry ? prod_s1[23] : prod_s1[22];
-  wire        sticky = carry ? (|prod_s1[22:0]) : (|prod_s1[21:0]);
+      // STAGE 2: PARTIAL PRODUCT SUM
+      reg [47:0] prod_s2;
+      reg [FLAGS_W-1:0] flags_s2;
+      always @(posedge clk) begin
+        prod_s2  <= {{HALF_W{1'b0}}, low_s1} + {high_s1, {HALF_W{1'b0}}};
+        flags_s2 <= flags_s1;
+      end
+
+      assign prod_full  = prod_s2;
+      assign flags_full = flags_s2;
+    end else begin : g_whole
+      reg [47:0] prod_s1;
+      reg [FLAGS_W-1:0] flags_s1;
+      always @(posedge clk) begin
+        prod_s1  <= a_mant * b_mant;
+        flags_s1 <= flags;
+      end
+
+      assign prod_full  = prod_s1;
+      assign flags_full = flags_s1;
+    end
+  endgenerate
+
+  // LAST STAGE: NORMALIZE, ROUND, PACK
+  wire [ 9:0] exp_in = flags_full[FLAGS_W-1:3];
+  wire        sign_in = flags_full[2];
+  wire        nan_in = flags_full[1];
+  wire        zero_in = flags_full[0];
+  wire        carry = prod_full[47];
+  wire [22:0] frac_pre = carry ? prod_full[46:24] : prod_full[45:23];
+  wire        guard = carry ? prod_full[23] : prod_full[22];
+  wire        sticky = carry ? (|prod_full[22:0]) : (|prod_full[21:0]);
   wire        round_up = guard && (sticky || frac_pre[0]);
   wire [23:0] frac_rnd = {1'b0, frac_pre} + {23'd0, round_up};
-  wire [ 9:0] exp_norm = exp_s1 + {9'd0, carry} + {9'd0, frac_rnd[23]};
+  wire [ 9:0] exp_norm = exp_in + {9'd0, carry} + {9'd0, frac_rnd[23]};
   wire [22:0] frac = frac_rnd[22:0];
   wire        underflow = exp_norm[9] || (exp_norm == 10'd0);
   wire        overflow = !exp_norm[9] && (exp_norm >= EXP_LIMIT);
 
-  reg  [31:0] result_s2;
+  reg  [31:0] result_q;
 
   always @(posedge clk) begin
-    if (nan_s1) begin
-      result_s2 <= CANON_NAN;
-    end else if (zero_s1 || underflow) begin
-      result_s2 <= 32'd0;
+    if (nan_in) begin
+      result_q <= CANON_NAN;
+    end else if (zero_in || underflow) begin
+      result_q <= 32'd0;
     end else if (overflow) begin
-      result_s2 <= {sign_s1, MAX_MAG};
+      result_q <= {sign_in, MAX_MAG};
     end else begin
-      result_s2 <= {sign_s1, exp_norm[7:0], frac};
+      result_q <= {sign_in, exp_norm[7:0], frac};
     end
   end
 
-  assign p = result_s2;
+  assign p = result_q;
 
 endmodule

@@ -22,6 +22,7 @@ localparam [15:0] BF16_CANON_NAN = 16'h7FC0;
 
 // PIPELINE OF THE SHARED FP32 PIECES
 localparam FP32_MUL_LAT = 2;  // hh_fp32_mul
+localparam FP32_MUL_SPLIT_LAT = 3;  // hh_fp32_mul with PRODUCT_STAGES = 2
 localparam FP32_ADD_LAT = 2;  // hh_fp32_add
 
 // WEIGHT FIXED POINT

@@ -10,14 +10,17 @@ module tb;
   );
 
   localparam int LAT = 2;
+  localparam int SPLIT_LAT = 3;  // multiplier with PRODUCT_STAGES = 2
   localparam int COUNT = 200000;
 
   logic clk = 1'b0;
   logic [31:0] a;
   logic [31:0] b;
   logic [31:0] mul_y;
+  logic [31:0] mul_split_y;
   logic [31:0] add_y;
   logic [31:0] mul_exp[$];
+  logic [31:0] mul_split_exp[$];
   logic [31:0] add_exp[$];
   logic [31:0] a_hist[$];
   logic [31:0] b_hist[$];
@@ -45,6 +48,15 @@ module tb;
       .a  (a),
       .b  (b),
       .p  (mul_y)
+  );
+
+  hh_fp32_mul #(
+      .PRODUCT_STAGES(2)
+  ) u_mul_split (
+      .clk(clk),
+      .a  (a),
+      .b  (b),
+      .p  (mul_split_y)
   );
 
   hh_fp32_add u_add (
@@ -79,9 +91,16 @@ module tb;
   initial begin
     a = '0;
     b = '0;
-    for (int n = 0; n < COUNT + LAT; n++) begin
+    for (int n = 0; n < COUNT + SPLIT_LAT; n++) begin
       @(negedge clk);
-      if (n >= LAT) begin
+      if (n >= SPLIT_LAT) begin
+        automatic logic [31:0] want_split = mul_split_exp.pop_front();
+        if (mul_split_y !== want_split) begin
+          errors++;
+          if (errors < 10) $error("split mul: got %h, want %h", mul_split_y, want_split);
+        end
+      end
+      if (n >= LAT && n < COUNT + LAT) begin
         automatic logic [31:0] want_mul = mul_exp.pop_front();
         automatic logic [31:0] want_add = add_exp.pop_front();
         automatic logic [31:0] op_a = a_hist.pop_front();
@@ -108,6 +127,7 @@ module tb;
         b = directed_b[n];
       end
       mul_exp.push_back(ref_fp32_mul(a, b));
+      mul_split_exp.push_back(mul_exp[$]);
       add_exp.push_back(ref_fp32_add(a, b));
       a_hist.push_back(a);
       b_hist.push_back(b);
