@@ -80,14 +80,14 @@ module hh_score #(
   output score_knonfinite;
 
   // STAGE BUDGET
-  // Key register, dot product, chunk add, key-sum register and scale multiply
-  // fill SCORE_LAT.
+  // Key register, dot product, chunk add and the scale multiply, which takes
+  // the key sum straight from the bypass select, fill SCORE_LAT.
   localparam IN_LAT = 1;  // key chunk register
   localparam DOT_LAT = 6;  // products to FP32 chunk value
-  localparam KEY_LAT = 1;  // key sum register ahead of the multiply
-  localparam SIDE_LAT = IN_LAT + DOT_LAT + FP32_ADD_LAT + KEY_LAT + FP32_MUL_LAT;  // SCORE_LAT
+  localparam MUL_LAT = FP32_MUL_SPLIT_LAT;  // scale multiply
+  localparam SIDE_LAT = IN_LAT + DOT_LAT + FP32_ADD_LAT + MUL_LAT;  // SCORE_LAT
   localparam COMB_AT = IN_LAT + DOT_LAT;  // chunk values leave the rounding
-  localparam MUL_AT = COMB_AT + FP32_ADD_LAT + KEY_LAT;  // key sums enter the multiply
+  localparam MUL_AT = COMB_AT + FP32_ADD_LAT;  // key sums enter the multiply
   localparam DIM_W = 9;
   localparam DOT_MAG_W = 39;
   localparam DOT_EXP_W = DEC_EXP_W + 1;
@@ -274,7 +274,7 @@ module hh_score #(
   // Valid bits are reset, the rest of each record is not.
   reg [1:0] score_side_ctl_q[1:SIDE_LAT];
   reg [SD_W-1:SD_LAST_BIT] score_side_dat_q[1:SIDE_LAT];
-  reg [FP32_W-1:0] score_scale_q[1:MUL_AT-1];
+  reg [FP32_W-1:0] score_scale_q[1:MUL_AT];
   integer t;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +295,7 @@ module hh_score #(
       score_side_dat_q[t] <= score_side_dat_q[t-1];
     end
     score_scale_q[1] <= deq_k_scale;
-    for (t = 2; t < MUL_AT; t = t + 1) begin
+    for (t = 2; t <= MUL_AT; t = t + 1) begin
       score_scale_q[t] <= score_scale_q[t-1];
     end
   end
@@ -304,7 +304,7 @@ module hh_score #(
   wire score_comb_data = score_at_comb[SD_DATA_BIT];
   wire score_comb_first = score_comb_data && !score_at_comb[SD_LAST_BIT];
   wire score_comb_pair = score_at_comb[SD_CHUNK_BIT];
-  wire [FP32_W-1:0] score_mul_scale = score_scale_q[MUL_AT-1];
+  wire [FP32_W-1:0] score_mul_scale = score_scale_q[MUL_AT];
 
   // ROWS
   genvar g;

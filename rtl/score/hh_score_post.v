@@ -15,7 +15,7 @@ module hh_score_post (
   input comb_first;  // chunk 0 of a two-chunk key
   input comb_pair;  // last chunk of a two-chunk key
   input [FP32_W-1:0] chunk_sum;
-  input [FP32_W-1:0] scale;  // with the key sum, ahead of its register
+  input [FP32_W-1:0] scale;  // in step with the key sum
   output [FP32_W-1:0] score;
 
   // CHUNK HOLD
@@ -48,24 +48,19 @@ module hh_score_post (
     post_pair_s2   <= post_pair_s1;
   end
 
-  // KEY SUM AND SCALE REGISTERS
-  // The multiply starts from plain registers, with the bypass select and the
-  // scale fanout behind them. Each row keeps its own copy of the scale.
-  reg [FP32_W-1:0] post_key_q;
-  reg [FP32_W-1:0] post_scale_q;
-  always @(posedge clk) begin
-    post_key_q   <= post_pair_s2 ? post_pair_sum : post_single_s2;
-    post_scale_q <= scale;
-  end
-
   // SCALE MULTIPLY
-  // R32 saturates, so the registered product is the score.
+  // The bypass select feeds the multiplier directly. Its significand product
+  // takes two stages, so the first has room for the scale's fanout to every
+  // row. R32 saturates, so the registered product is the score.
+  wire [FP32_W-1:0] post_key = post_pair_s2 ? post_pair_sum : post_single_s2;
   wire [FP32_W-1:0] post_product;
 
-  hh_fp32_mul u_scale_mul (
+  hh_fp32_mul #(
+      .PRODUCT_STAGES(2)
+  ) u_scale_mul (
       .clk(clk),
-      .a  (post_key_q),
-      .b  (post_scale_q),
+      .a  (post_key),
+      .b  (scale),
       .p  (post_product)
   );
 
