@@ -23,3 +23,16 @@ SYNTH_LIBS := \
 SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --threads 8 --blackbox fakeram7_64x256
+
+# The engine is too large to build flat in the memory of this machine, so its
+# run builds the output lane once and places it 1,024 times. It then cannot
+# time the paths across the lane's borders, and above 4 million cells it times
+# by its estimate alone, without the timing of the whole with longer wires.
+# make synth also builds these units flat: hh_out_row covers the lane's
+# borders, and hh_score is the largest unit that the engine's run builds flat.
+SYNTH_TOP_FLAGS := --keep hh_out_lane --keep-ports
+SYNTH_FLAT_UNITS := hh_out_row hh_score
+
+# Fails on a missed or relaxed clock, a period other than the SDC's, and a
+# result note it cannot read.
+SYNTH_CHECK ?= python3 tools/synth_check.py
