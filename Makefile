@@ -70,20 +70,31 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS (outside CI)
-# make synth-unit UNIT=hh_wgt synthesizes one module at the slow corner and
-# prints its timing note; make synth does the whole engine against its own
-# port constraints. The log is printed after the run so that a failing run
-# still fails the target.
+# make synth-unit UNIT=hh_wgt synthesizes one module at the slow corner, prints
+# its timing note and fails unless the clock is met. make synth does the whole
+# engine against its own port constraints, together with the flat builds that
+# time what the engine's run leaves out (see tools/README.rst). The log is
+# printed after the run so that a failing run still fails the target.
 UNIT ?= hh_top
 UNIT_SDC ?= syn/unit.sdc
+UNIT_FLAGS ?=
+UNIT_CHECK_ARGS ?=
+SYNTH_LOG = $(BUILD)/synth/$(UNIT)/synth.log
 synth-unit:
 	mkdir -p $(BUILD)/synth/$(UNIT)
-	$(SYNTH_CMD) --top $(UNIT) $(SYNTH_FLAGS) --sdc $(UNIT_SDC) \
+	$(SYNTH_CMD) --top $(UNIT) $(SYNTH_FLAGS) $(UNIT_FLAGS) --sdc $(UNIT_SDC) \
 	  -f $(RTL_F) -o $(BUILD)/synth/$(UNIT)/netlist.v --stat $(BUILD)/synth/$(UNIT)/cells.txt \
-	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1; \
-	  status=$$?; cat $(BUILD)/synth/$(UNIT)/synth.log; exit $$status
+	  > $(SYNTH_LOG) 2>&1; \
+	  status=$$?; cat $(SYNTH_LOG); exit $$status
+	$(SYNTH_CHECK) $(SYNTH_LOG) --sdc $(UNIT_SDC) $(UNIT_CHECK_ARGS)
 
 synth:
-	$(MAKE) synth-unit UNIT=hh_top UNIT_SDC=syn/hh_top.sdc
+	status=0; \
+	$(MAKE) synth-unit UNIT=hh_top UNIT_SDC=syn/hh_top.sdc UNIT_FLAGS="$(SYNTH_TOP_FLAGS)" \
+	  UNIT_CHECK_ARGS="--borders-timed-by $(SYNTH_FLAT_UNITS)" || status=1; \
+	for unit in $(SYNTH_FLAT_UNITS); do \
+	  $(MAKE) synth-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
 
 include Makefile.cov
