@@ -24,6 +24,7 @@ localparam [15:0] BF16_CANON_NAN = 16'h7FC0;
 localparam FP32_MUL_LAT = 2;  // hh_fp32_mul
 localparam FP32_MUL_SPLIT_LAT = 3;  // hh_fp32_mul with PRODUCT_STAGES = 2
 localparam FP32_ADD_LAT = 2;  // hh_fp32_add
+localparam FP32_ADD_SPLIT_LAT = 3;  // hh_fp32_add with STAGES = 3
 
 // WEIGHT FIXED POINT
 localparam FIX_FRAC = 24;  // fraction bits of x and ln w

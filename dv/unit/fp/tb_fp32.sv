@@ -10,7 +10,7 @@ module tb;
   );
 
   localparam int LAT = 2;
-  localparam int SPLIT_LAT = 3;  // multiplier with PRODUCT_STAGES = 2
+  localparam int SPLIT_LAT = 3;  // PRODUCT_STAGES = 2 and STAGES = 3
   localparam int COUNT = 200000;
 
   logic clk = 1'b0;
@@ -19,9 +19,11 @@ module tb;
   logic [31:0] mul_y;
   logic [31:0] mul_split_y;
   logic [31:0] add_y;
+  logic [31:0] add_split_y;
   logic [31:0] mul_exp[$];
   logic [31:0] mul_split_exp[$];
   logic [31:0] add_exp[$];
+  logic [31:0] add_split_exp[$];
   logic [31:0] a_hist[$];
   logic [31:0] b_hist[$];
   int errors = 0;
@@ -66,6 +68,15 @@ module tb;
       .s  (add_y)
   );
 
+  hh_fp32_add #(
+      .STAGES(3)
+  ) u_add_split (
+      .clk(clk),
+      .a  (a),
+      .b  (b),
+      .s  (add_split_y)
+  );
+
   // OPERANDS
   function automatic logic [31:0] pick(input logic [31:0] other);
     logic [31:0] value;
@@ -99,6 +110,11 @@ module tb;
           errors++;
           if (errors < 10) $error("split mul: got %h, want %h", mul_split_y, want_split);
         end
+        want_split = add_split_exp.pop_front();
+        if (add_split_y !== want_split) begin
+          errors++;
+          if (errors < 10) $error("split add: got %h, want %h", add_split_y, want_split);
+        end
       end
       if (n >= LAT && n < COUNT + LAT) begin
         automatic logic [31:0] want_mul = mul_exp.pop_front();
@@ -129,6 +145,7 @@ module tb;
       mul_exp.push_back(ref_fp32_mul(a, b));
       mul_split_exp.push_back(mul_exp[$]);
       add_exp.push_back(ref_fp32_add(a, b));
+      add_split_exp.push_back(add_exp[$]);
       a_hist.push_back(a);
       b_hist.push_back(b);
     end
