@@ -64,7 +64,7 @@ module hh_kvf_chk #(
     input logic         two_chunks
 );
 
-  localparam int V_DELAY = 24;
+  localparam int V_DELAY = 25;
   localparam logic [1:0] KIND_DATA = 2'd0;
   localparam logic [1:0] KIND_START = 2'd1;
   localparam logic [1:0] KIND_END = 2'd2;

@@ -7,7 +7,7 @@
 // LATENCIES IN CYCLES
 localparam DEQ_K_LAT = 3;  // kvf_k_* to deq_k_*
 localparam DEQ_V_LAT = 3;  // kvf_v_* to deq_v_*
-localparam SCORE_LAT = 12;  // deq_k_* of a key's last chunk to score_*
+localparam SCORE_LAT = 13;  // deq_k_* of a key's last chunk to score_*
 localparam WGT_LAT = 12;  // score_* to wgt_* of the same key
 
 // V of a key leaves hh_kvf this many cycles after the key's last K chunk, so

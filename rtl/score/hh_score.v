@@ -80,14 +80,14 @@ module hh_score #(
   output score_knonfinite;
 
   // STAGE BUDGET
-  // Key register, dot product, chunk add and the scale multiply, which takes
-  // the key sum straight from the bypass select, fill SCORE_LAT.
+  // Key register, dot product, chunk add and scale multiply fill SCORE_LAT.
   localparam IN_LAT = 1;  // key chunk register
   localparam DOT_LAT = 6;  // products to FP32 chunk value
+  localparam ADD_LAT = FP32_ADD_SPLIT_LAT;  // chunk add
   localparam MUL_LAT = FP32_MUL_SPLIT_LAT;  // scale multiply
-  localparam SIDE_LAT = IN_LAT + DOT_LAT + FP32_ADD_LAT + MUL_LAT;  // SCORE_LAT
+  localparam SIDE_LAT = IN_LAT + DOT_LAT + ADD_LAT + MUL_LAT;  // SCORE_LAT
   localparam COMB_AT = IN_LAT + DOT_LAT;  // chunk values leave the rounding
-  localparam MUL_AT = COMB_AT + FP32_ADD_LAT;  // key sums enter the multiply
+  localparam MUL_AT = COMB_AT + ADD_LAT;  // key sums enter the multiply
   localparam DIM_W = 9;
   localparam DOT_MAG_W = 39;
   localparam DOT_EXP_W = DEC_EXP_W + 1;

@@ -27,14 +27,19 @@ module hh_score_post (
   end
 
   // CHUNK ADD
-  // A one-chunk key bypasses the adder.
+  // A one-chunk key bypasses the adder. The adder orders its operands in a
+  // stage of its own, which the array's long wires need.
   wire [FP32_W-1:0] post_pair_sum;
   reg [FP32_W-1:0] post_single_s1;
   reg [FP32_W-1:0] post_single_s2;
+  reg [FP32_W-1:0] post_single_s3;
   reg post_pair_s1;
   reg post_pair_s2;
+  reg post_pair_s3;
 
-  hh_fp32_add u_chunk_add (
+  hh_fp32_add #(
+      .STAGES(3)
+  ) u_chunk_add (
       .clk(clk),
       .a  (post_hold_q),
       .b  (chunk_sum),
@@ -44,15 +49,17 @@ module hh_score_post (
   always @(posedge clk) begin
     post_single_s1 <= chunk_sum;
     post_single_s2 <= post_single_s1;
+    post_single_s3 <= post_single_s2;
     post_pair_s1   <= comb_pair;
     post_pair_s2   <= post_pair_s1;
+    post_pair_s3   <= post_pair_s2;
   end
 
   // SCALE MULTIPLY
   // The bypass select feeds the multiplier directly. Its significand product
   // takes two stages, so the first has room for the scale's fanout to every
   // row. R32 saturates, so the registered product is the score.
-  wire [FP32_W-1:0] post_key = post_pair_s2 ? post_pair_sum : post_single_s2;
+  wire [FP32_W-1:0] post_key = post_pair_s3 ? post_pair_sum : post_single_s3;
   wire [FP32_W-1:0] post_product;
 
   hh_fp32_mul #(

@@ -6,7 +6,7 @@ module tb;
   localparam int NUM_ROWS = 8;
   localparam int DOT_WIDTH = 128;
   localparam int CHUNK_W = DOT_WIDTH * 16;
-  localparam int V_DELAY = 24;
+  localparam int V_DELAY = 25;
 
   // FIELD POSITIONS (hh_stream.vh)
   localparam int KIND_DATA = 0;
@@ -899,9 +899,9 @@ module tb;
           if (e.kind == KIND_END) begin
             // hh_out releases only after the pass's last V chunk has reached it.
             longint unsigned due;
-            // The END itself takes DEQ_K_LAT + SCORE_LAT + WGT_LAT = 27 cycles to get
+            // The END itself takes DEQ_K_LAT + SCORE_LAT + WGT_LAT = 28 cycles to get
             // there. The errors test releases sooner, to stress the gate's own guard.
-            due = cycle + (early_release ? 0 : 27) + $urandom_range(3, 40);
+            due = cycle + (early_release ? 0 : 28) + $urandom_range(3, 40);
             if (v_expected.size() > 0 && due < v_expected[$].due + 8) due = v_expected[$].due + 8;
             release_due.push_back(due);
             ends_out++;
