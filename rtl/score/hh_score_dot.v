@@ -24,7 +24,7 @@ module hh_score_dot #(
   localparam SH_W = PE_W + 1;
   localparam CNT_W = $clog2(DOT_WIDTH + 1);
   localparam TERMS = DOT_WIDTH + 1;  // products and the negation carries
-  localparam CSA_CUT = 2;
+  localparam CSA_CUT = 1;
   localparam PARTS = DOT_WIDTH / 8;  // exponent maxima handed to stage 2
   localparam signed [PE_W-1:0] PE_NONE = {1'b1, {(PE_W - 1) {1'b0}}};
 
