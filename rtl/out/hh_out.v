@@ -178,6 +178,8 @@ module hh_out #(
   reg [NUM_ROWS*FP32_W-1:0] w_s1;
   reg [NUM_ROWS*FP32_W-1:0] omw_s1;
   reg [FP32_W-1:0] v_scale_s1;
+  wire [NUM_ROWS*FP32_W-1:0] w_s0 = issue_valid ? issue_w : w_s1;
+  wire [FP32_W-1:0] v_scale_s0 = issue_valid ? deq_v_scale : v_scale_s1;
   reg [DOT_WIDTH*DEC_W-1:0] v_elem_s1;
   reg [DOT_WIDTH*DEC_W-1:0] v_elem_s2;
   reg [DOT_WIDTH*DEC_W-1:0] v_elem_s3;
@@ -266,9 +268,10 @@ module hh_out #(
           .op_s1      (op_s1[r*OP_W+:OP_W]),
           .word_s1    (word_s1),
           .word_b_s1  (word_b_s1),
+          .w_s0       (w_s0[r*FP32_W+:FP32_W]),
           .w_s1       (w_s1[r*FP32_W+:FP32_W]),
           .omw_s1     (omw_s1[r*FP32_W+:FP32_W]),
-          .v_scale_s1 (v_scale_s1),
+          .v_scale_s0 (v_scale_s0),
           .v_elem_s3  (v_elem_s3),
           .rd_slice   (rd_slice),
           .row_rd_data(row_rd_data[r*RD_LANES*FP32_W+:RD_LANES*FP32_W])

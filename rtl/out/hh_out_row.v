@@ -9,9 +9,10 @@ module hh_out_row #(
     op_s1,
     word_s1,
     word_b_s1,
+    w_s0,
     w_s1,
     omw_s1,
-    v_scale_s1,
+    v_scale_s0,
     v_elem_s3,
     rd_slice,
     row_rd_data
@@ -30,21 +31,27 @@ module hh_out_row #(
   input [OP_W-1:0] op_s1;
   input [1:0] word_s1;
   input [1:0] word_b_s1;
+  input [FP32_W-1:0] w_s0;  // the value w_s1 takes next
   input [FP32_W-1:0] w_s1;
   input [FP32_W-1:0] omw_s1;
-  input [FP32_W-1:0] v_scale_s1;
+  input [FP32_W-1:0] v_scale_s0;  // the value v_scale_s1 takes next
   input [DOT_WIDTH*DEC_W-1:0] v_elem_s3;
   input [SLICE_W-1:0] rd_slice;
   output [RD_LANES*FP32_W-1:0] row_rd_data;
 
   // W x V_SCALE
-  // OP_TAKE carries w = 1.0, so its product is v_scale itself.
+  // OP_TAKE carries w = 1.0, so its product is v_scale itself. The multiply
+  // starts a cycle ahead of s1 and splits its product over two stages, because
+  // v_scale reaches every row and 24 x 24 bits in one stage behind that
+  // fanout missed the clock.
   wire [FP32_W-1:0] v_scaled_s3;
 
-  hh_fp32_mul u_scale_mul (
+  hh_fp32_mul #(
+      .PRODUCT_STAGES(2)
+  ) u_scale_mul (
       .clk(clk),
-      .a  (w_s1),
-      .b  (v_scale_s1),
+      .a  (w_s0),
+      .b  (v_scale_s0),
       .p  (v_scaled_s3)
   );
 
