@@ -94,7 +94,7 @@ known-issues list in the README carries every row that is not yet covered.
      - Fused multiply-add with one rounding, state in flops, and a hold that
        does no arithmetic on V.
      - synthesis timing of the loop at 333 MHz; ``nan_v_masked_rows``
-     - ``hh_out_lane`` and ``hh_out_row`` meet 3.0 ns in ``make synth-unit``; ``nonfinite`` and ``random_nonfinite`` pass
+     - ``make synth`` meets 3.0 ns for the whole engine and for the flat ``hh_out_row``; ``nonfinite`` and ``random_nonfinite`` pass
    * - DR-8
      - Reset pulses with reads and writes outstanding. A stale descriptor
        response is parsed as the new descriptor, a stale page lands on a new
