@@ -10,7 +10,6 @@ ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 SYNTH_CMD ?= gatesyn
 SYNTH_THREADS ?= 8
-SYNTH_KEEP_MODULES ?=
 
 # Synthesis against the slow corner of the ASAP7 RVT cells, as the layout flow
 # uses them, with the SRAM macro's timing model.
@@ -24,8 +23,7 @@ SYNTH_LIBS := \
   $(ASAP7_LIB)/fakeram7_64x256.lib
 SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --threads $(SYNTH_THREADS) --blackbox fakeram7_64x256 \
-  $(if $(SYNTH_KEEP_MODULES),$(foreach module,$(SYNTH_KEEP_MODULES),--keep $(module)) --keep-ports)
+  --same-polarity --threads $(SYNTH_THREADS) --blackbox fakeram7_64x256
 
 # Gate-level runs of the synthesized engine. The kit's cell models run without
 # their specify blocks, and without -initreg every flop and RAM word starts at X.
@@ -34,3 +32,16 @@ GATE_CELL_MODELS := $(wildcard $(ASAP7_CELL_MODELS)/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_SIM_THREADS ?= 2
 GATE_SIM_RUN_ARGS ?= --top {top} --seed {seed} -nospecify --timescale 1ns/10ps \
   --threads $(GATE_SIM_THREADS)
+
+# The engine is too large to build flat in the memory of this machine, so its
+# run builds the output lane once and places it 1,024 times. It then cannot
+# time the paths across the lane's borders, and above 4 million cells it times
+# by its estimate alone, without the timing of the whole with longer wires.
+# make synth also builds these units flat: hh_out_row covers the lane's
+# borders, and hh_score is the largest unit that the engine's run builds flat.
+SYNTH_TOP_FLAGS := --keep hh_out_lane --keep-ports
+SYNTH_FLAT_UNITS := hh_out_row hh_score
+
+# Fails on a missed or relaxed clock, a period other than the SDC's, and a
+# result note it cannot read.
+SYNTH_CHECK ?= python3 tools/synth_check.py
