@@ -6,6 +6,7 @@ module hh_axi_lite_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                live,         // engine out of reset
+    input logic                powered,      // past the first clock edge
     input logic                axl_awvalid,
     input logic                axl_awready,
     input logic [  ADDR_W-1:0] axl_awaddr,
@@ -30,8 +31,8 @@ module hh_axi_lite_chk #(
 
   // RESET
   a_reset_idle :
-  assert property (@(posedge clk)
-      !live |-> !axl_awready && !axl_wready && !axl_arready && !axl_bvalid && !axl_rvalid)
+  assert property (@(posedge clk) powered && !live |->
+      !axl_awready && !axl_wready && !axl_arready && !axl_bvalid && !axl_rvalid)
   else $error("AXI-Lite: ready or response while the engine is in reset");
 
   // ENGINE SIDE

@@ -12,6 +12,7 @@ module hh_axi_rd_chk #(
     input logic              clk,
     input logic              rst_n,
     input logic              live,     // engine out of reset
+    input logic              powered,  // past the first clock edge
     input logic              quiet,    // post-reset quiet interval
     input logic              arvalid,
     input logic              arready,
@@ -34,7 +35,7 @@ module hh_axi_rd_chk #(
 
   // RESET AND QUIET INTERVAL
   a_reset_idle :
-  assert property (@(posedge clk) !live |-> !arvalid && !rready)
+  assert property (@(posedge clk) powered && !live |-> !arvalid && !rready)
   else $error("%s: AR valid or R ready while the engine is in reset", NAME);
 
   a_quiet :

@@ -9,6 +9,7 @@ module hh_axi_wr_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                live,     // engine out of reset
+    input logic                powered,  // past the first clock edge
     input logic                quiet,    // post-reset quiet interval
     input logic                awvalid,
     input logic                awready,
@@ -34,7 +35,7 @@ module hh_axi_wr_chk #(
 
   // RESET AND QUIET INTERVAL
   a_reset_idle :
-  assert property (@(posedge clk) !live |-> !awvalid && !wvalid && !bready)
+  assert property (@(posedge clk) powered && !live |-> !awvalid && !wvalid && !bready)
   else $error("%s: AW or W valid or B ready while the engine is in reset", NAME);
 
   a_quiet :

@@ -186,8 +186,15 @@ module hh_top_chk (
     end
   end
 
+  // The state before the first clock edge is not checked. A two-state simulator that
+  // starts from random values misses the reset of flops whose reset net already holds
+  // its active value, and they only take it at that edge.
+  logic powered = 1'b0;
+
+  always @(posedge clk) powered <= 1'b1;
+
   a_irq_reset :
-  assert property (@(posedge clk) !live |-> !irq)
+  assert property (@(posedge clk) powered && !live |-> !irq)
   else $error("irq high while the engine is in reset");
 
   // PORT PROTOCOLS
@@ -197,6 +204,7 @@ module hh_top_chk (
   ) u_axl_chk (
       .clk        (clk),
       .rst_n      (rst_n),
+      .powered    (powered),
       .live       (live),
       .axl_awvalid(axl_awvalid),
       .axl_awready(axl_awready),
@@ -229,6 +237,7 @@ module hh_top_chk (
   ) u_k_chk (
       .clk    (clk),
       .rst_n  (rst_n),
+      .powered(powered),
       .live   (live),
       .quiet  (quiet),
       .arvalid(axk_arvalid),
@@ -258,6 +267,7 @@ module hh_top_chk (
   ) u_v_chk (
       .clk    (clk),
       .rst_n  (rst_n),
+      .powered(powered),
       .live   (live),
       .quiet  (quiet),
       .arvalid(axv_arvalid),
@@ -287,6 +297,7 @@ module hh_top_chk (
   ) u_m_rd_chk (
       .clk    (clk),
       .rst_n  (rst_n),
+      .powered(powered),
       .live   (live),
       .quiet  (quiet),
       .arvalid(axm_arvalid),
@@ -313,6 +324,7 @@ module hh_top_chk (
   ) u_m_wr_chk (
       .clk    (clk),
       .rst_n  (rst_n),
+      .powered(powered),
       .live   (live),
       .quiet  (quiet),
       .awvalid(axm_awvalid),
