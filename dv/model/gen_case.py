@@ -946,6 +946,55 @@ SCENARIOS = {
 }
 
 
+# SCENARIOS OF THE TOP-LEVEL CHECKS
+
+
+class PhasedCase(CaseBuilder):
+    """Case whose read latency range changes at given cycles of the run."""
+
+    def __init__(self, seed, phases, **options):
+        super().__init__(seed, **options)
+        self.phases = phases
+
+    def script(self, timeout):
+        lines = super().script(timeout)
+        phases = [f"latphase {cycle} {low} {high}" for cycle, low, high in self.phases]
+        return lines[:2] + phases + lines[2:]
+
+
+def scenario_latency_drop(seed):
+    """Read latency falls from 200-400 to 1-16 cycles in the middle of a 4,096-key pass and
+    rises again, twice, with RVALID gaps kept. Phases count from the first K or V beat."""
+    case = PhasedCase(seed, [(1800, 1, 16), (3300, 200, 400), (6500, 1, 16), (8000, 200, 400)])
+    seq = case.add_sequence(4096, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=8))
+    seq = case.add_sequence(2000, 32, INT8, 128, heads=2)
+    case.submit(case.job(seq, group=4, kvheads=2))
+    return case
+
+
+def scenario_shared_pages(seed):
+    """Jobs in flight together over the pages of one sequence, so that each page is read
+    once by every job that needs it."""
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(700, 16, FP8, 128, heads=3)
+    case.submit(case.job(seq, group=8, kvheads=3))
+    case.submit(case.job(seq, group=4, kvheads=2, kvfirst=1, window=300))
+    case.submit(case.job(seq, group=8, kvheads=3, length=450))
+    case.submit(case.job(seq, opcode=P["JOB_PREFILL"], group=2, tokens=4, qpos=200, kvheads=2))
+    part = case.submit(case.job(seq, opcode=P["JOB_PARTITION"], group=8, kvheads=3,
+                                part_pages=16, part_count=3))
+    case.submit(case.job(seq, group=8, kvheads=1, kvfirst=2))
+    case.submit(case.merge_job(part))
+    return case
+
+
+SCENARIOS.update({
+    "latency_drop": (scenario_latency_drop, 46),
+    "shared_pages": (scenario_shared_pages, 47),
+})
+
+
 def build(name, seed=None):
     builder, default_seed = SCENARIOS[name]
     case = builder(default_seed if seed is None else seed)

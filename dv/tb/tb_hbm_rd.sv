@@ -43,10 +43,6 @@ module tb_hbm_rd #(
   longint unsigned next_serial = 0;
   longint current_serial = -1;  // burst of the beat on the bus
   bit started = 1'b0;
-  bit single_read;  // every K or V beat may be read once in the whole case
-  bit beats_read[longint unsigned];
-
-  initial single_read = $test$plusargs("single_read") && (PORT == PORT_K || PORT == PORT_V);
 
   initial begin
     arready = 1'b0;
@@ -73,6 +69,7 @@ module tb_hbm_rd #(
     logic [DATA_W-1:0] data;
     longint unsigned beat_addr;
     logic [1:0] resp;
+    string reason;
 
     if (!started) begin
       if (settings_done) begin
@@ -111,7 +108,7 @@ module tb_hbm_rd #(
         burst.id   = int'(arid);
         burst.len  = int'(arlen);
         burst.beat = 0;
-        burst.due  = cycle + draw_range(PORT, read_lat_min, read_lat_max);
+        burst.due  = cycle + read_latency(PORT);
         if (burst.addr <= hold_hi && burst.addr + longint'(burst.len + 1) * BEAT_BYTES > hold_lo)
         begin
           burst.due = cycle + hold_cycles;
@@ -119,14 +116,18 @@ module tb_hbm_rd #(
         burst.serial = next_serial++;
         burst.epoch  = reset_epoch;
         pending.push_back(burst);
-        if (single_read) begin
+        if (PORT == PORT_K || PORT == PORT_V) begin
           for (int i = 0; i <= burst.len; i++) begin
             beat_addr = burst.addr + longint'(i) * BEAT_BYTES;
-            if (beats_read.exists(beat_addr)) begin
-              if (reread_beats == 0) $display("hbm port %0d: beat %h read again", PORT, beat_addr);
-              reread_beats++;
+            reason = charge_read(PORT == PORT_V, beat_addr);
+            if (reason != "") begin
+              if (double_reads == 0) begin
+                first_double_read = $sformatf("%s beat %h %s", PORT == PORT_V ? "V" : "K",
+                                              beat_addr, reason);
+                $error("hbm: %s", first_double_read);
+              end
+              double_reads++;
             end
-            beats_read[beat_addr] = 1'b1;
           end
         end
         if (PORT == PORT_K) k_bursts++;

@@ -122,6 +122,7 @@ module tb_hbm_wr #(
         response.resp = lookup_resp(write.addr, longint'(write.len + 1) * BEAT_BYTES, 1'b1);
         response.completion = in_cring(write.addr);
         response.epoch = reset_epoch;
+        if (response.completion) job_done(w_data[0][CMPL_DINDEX_LSB+:16]);
         forever begin
           last = w_last.pop_front();
           if (response.resp == 2'b00) begin

@@ -113,6 +113,7 @@ module tb_host (
     $display("RESULT recovery_cycles=%0d", recovery_cycles);
     if (first_kv_cycle >= 0 && last_cmpl_cycle > first_kv_cycle) begin
       span = last_cmpl_cycle - first_kv_cycle;
+      $display("RESULT first_kv_cycle=%0d", first_kv_cycle);
       $display("RESULT kv_cycles=%0d", span);
       if (key_bytes > 0 && !mixed_keys) begin
         keys = real'(k_beats) * KV_BEAT_BYTES / key_bytes;
@@ -224,6 +225,16 @@ module tb_host (
     logic [31:0] read_value;
     longint unsigned write_cycle;
     longint unsigned read_cycle;
+    longint unsigned slot_addr;
+
+    // The jobs are listed before the write, because the engine may read their pages
+    // before its response is back.
+    if (offset == REG_DRING_HEAD && dring_log2 > 0) begin
+      for (logic [15:0] index = dring_head; index != value[15:0]; index++) begin
+        slot_addr = dring_base + 64 * (longint'(index) & ((64'd1 << dring_log2) - 1));
+        job_submit(index, {mem_read(slot_addr + 32), mem_read(slot_addr)});
+      end
+    end
 
     if (overlap_reads && host_owned(offset)) begin
       axl_read(offset, old_value, read_resp, read_cycle);
@@ -260,6 +271,12 @@ module tb_host (
       REG_CRING_BASE_LO: cring_base[31:0] = value;
       REG_CRING_BASE_HI: cring_base[47:32] = value[15:0];
       REG_CRING_SIZE: cring_log2 = value;
+      REG_KPOOL_BASE_LO: kpool_base[31:0] = value & 32'hFFFF_F000;
+      REG_KPOOL_BASE_HI: kpool_base[47:32] = value[15:0];
+      REG_VPOOL_BASE_LO: vpool_base[31:0] = value & 32'hFFFF_F000;
+      REG_VPOOL_BASE_HI: vpool_base[47:32] = value[15:0];
+      REG_POOL_PAGES: pool_pages = value;
+      REG_PAGE_STRIDE: page_stride = value & 32'hFFFF_F000;
       default: ;
     endcase
   endtask
@@ -284,6 +301,11 @@ module tb_host (
     dring_log2 = 0;
     cring_base = 0;
     cring_log2 = 0;
+    kpool_base = 0;
+    vpool_base = 0;
+    pool_pages = 0;
+    page_stride = 0;
+    jobs_reset();
   endtask
 
   // FILE READING
@@ -369,6 +391,14 @@ module tb_host (
         read_lat_max  = latency[1];
         write_lat_min = latency[2];
         write_lat_max = latency[3];
+      end else if (word == "latphase") begin
+        if ($sscanf(lines[i], "%s %d %d %d", word, addr, latency[0], latency[1]) != 4 ||
+            (phase_cycle.size() > 0 && addr <= phase_cycle[$])) begin
+          fail({"bad line: ", lines[i]});
+        end
+        phase_cycle.push_back(addr);
+        phase_min.push_back(latency[0]);
+        phase_max.push_back(latency[1]);
       end else if (word == "reorder") begin
         void'($sscanf(lines[i], "%s %d", word, number));
         reorder = (number != 0);
@@ -414,11 +444,16 @@ module tb_host (
       string words[$];
       mask   = '1;
       fields = split(lines[i], words);
-      if (fields < 1 || fields > 2) fail({"bad expect_cmpl.hex line: ", lines[i]});
+      if (fields < 1 || fields > 3) fail({"bad expect_cmpl.hex line: ", lines[i]});
       void'($sscanf(words[0], "%h", data));
-      if (fields == 2) void'($sscanf(words[1], "%h", mask));
-      expect_cmpl_data.push_back(data);
-      expect_cmpl_mask.push_back(mask);
+      if (fields >= 2) void'($sscanf(words[1], "%h", mask));
+      number = 1;
+      if (fields == 3) void'($sscanf(words[2], "%d", number));
+      repeat (number) begin
+        expect_cmpl_data.push_back(data);
+        expect_cmpl_mask.push_back(mask);
+        data[CMPL_DINDEX_LSB+:16] = data[CMPL_DINDEX_LSB+:16] + 16'd1;
+      end
     end
 
     stream_init(HOST_STREAM);
@@ -542,7 +577,10 @@ module tb_host (
            number
            ));
     end
-    if (reread_beats != 0) fail($sformatf("%0d K and V beats read more than once", reread_beats));
+    if (double_reads != 0) begin
+      fail($sformatf("%0d K and V beats read against the job rule, first: %s", double_reads,
+                     first_double_read));
+    end
     if ($test$plusargs("expect_stale") && stale_responses == 0) begin
       fail("no response to a request from before the reset arrived after it");
     end
@@ -562,6 +600,8 @@ module tb_host (
     logic [1:0] resp;
     longint unsigned accepted;
     int unsigned count;
+    longint unsigned addr;
+    logic [255:0] beat;
 
     void'($sscanf(line, "%s", word));
     if (verbose) $display("host: cycle %0d: %s", cycle, line);
@@ -579,6 +619,10 @@ module tb_host (
           fail($sformatf("register %h: expected %h actual %h mask %h", offset, value, actual, mask
                ));
         end
+      end
+      "mem": begin
+        if ($sscanf(line, "%s %h %h", word, addr, beat) != 3) fail({"bad line: ", line});
+        mem_write(addr, beat, '1);
       end
       "submit": begin
         void'($sscanf(line, "%s %d", word, count));

@@ -104,7 +104,6 @@ package tb_pkg;
   longint unsigned v_rready_low = 0;
   longint unsigned stale_responses = 0;  // beats and B taken after a reset, of requests before it
   int unsigned reset_epoch = 0;  // engine resets so far
-  longint unsigned reread_beats = 0;  // K and V beats read a second time
   longint unsigned recovery_cycles = 0;  // longest gap after an entry with its error bit
   longint last_entry_cycle = -1;
   bit last_entry_error = 1'b0;
@@ -124,5 +123,158 @@ package tb_pkg;
 
   // FAILURES
   int unsigned errors = 0;
+
+  // LATENCY PHASES
+  // From phase_cycle[i] cycles after the first K or V beat on, reads draw their latency from
+  // phase_min[i] to phase_max[i].
+  longint unsigned phase_cycle[$];
+  int unsigned phase_min[$];
+  int unsigned phase_max[$];
+
+  function automatic int unsigned read_latency(int unsigned stream);
+    int unsigned low = read_lat_min;
+    int unsigned high = read_lat_max;
+    foreach (phase_cycle[i]) begin
+      if (first_kv_cycle >= 0 && cycle >= longint'(first_kv_cycle) + phase_cycle[i]) begin
+        low  = phase_min[i];
+        high = phase_max[i];
+      end
+    end
+    return draw_range(stream, low, high);
+  endfunction
+
+  // POOLS AS PROGRAMMED
+  longint unsigned kpool_base = 0;
+  longint unsigned vpool_base = 0;
+  longint unsigned pool_pages = 0;
+  longint unsigned page_stride = 0;
+
+  // PAGES OF THE JOBS IN FLIGHT
+  // Every submitted job lists the page slices it may read, from its descriptor and block
+  // table, and lives until its completion entry is written. Each K or V beat is charged to
+  // the oldest live job that needs its slice and has not read it yet. Job intervals are
+  // ordered at both ends, so this fails only when no assignment of the reads to the jobs
+  // exists, that is when some job read a beat twice or a beat no job needs.
+  localparam int KV_READ_BEAT = 128;
+  localparam longint unsigned V_KEY = 64'h1 << 62;  // marks V slices and beats in the keys
+
+  class job_pages;
+    logic [15:0] index;
+    longint unsigned slice_bytes;
+    int unsigned needed[longint unsigned];  // slice base to block-table entries naming it
+    int unsigned reads[longint unsigned];  // beat address to reads charged to the job
+  endclass
+
+  job_pages live_jobs[$];
+  longint unsigned double_reads = 0;
+  string first_double_read = "";
+
+  function automatic longint unsigned field(logic [511:0] desc, int word, int lsb, int width);
+    return longint'((desc[32*word+:32] >> lsb) & ((64'd1 << width) - 1));
+  endfunction
+
+  // Keys the job may read: whole slices of its KV heads in every page that holds a key of
+  // one of its rows. Descriptors that parse must reject get none.
+  function automatic void job_submit(logic [15:0] index, logic [511:0] desc);
+    job_pages job = new();
+    longint unsigned opcode = field(desc, 0, 0, 4);
+    longint unsigned dtype = field(desc, 0, 4, 2);
+    longint unsigned head_dim = field(desc, 0, 8, 2);
+    longint unsigned page_code = field(desc, 0, 10, 2);
+    longint unsigned tokens = field(desc, 0, 20, 4);
+    longint unsigned kv_heads = field(desc, 0, 24, 7);
+    longint unsigned length = field(desc, 1, 0, 24);
+    longint unsigned qpos = field(desc, 2, 0, 24);
+    longint unsigned window = field(desc, 3, 0, 24);
+    longint unsigned part_pages = field(desc, 4, 0, 16);
+    longint unsigned part_count = field(desc, 4, 16, 16);
+    longint unsigned part_first = field(desc, 5, 0, 16);
+    longint unsigned kv_first = field(desc, 7, 0, 6);
+    longint unsigned bt_addr = longint'(desc[256+:64]);
+    longint unsigned page_size;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned page;
+    longint unsigned base;
+    logic [31:0] entry;
+
+    job.index = index;
+    live_jobs.push_back(job);
+    if (!(opcode inside {1, 2, 3}) || dtype > 2 || head_dim > 2 || page_code > 2 || length == 0)
+      return;
+    if (opcode == 2 && (tokens == 0 || qpos + tokens > length)) return;
+    page_size = 64'd16 << page_code;
+    job.slice_bytes = page_size * (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
+
+    // key range of the rows
+    last = (opcode == 2) ? qpos + tokens - 1 : length - 1;
+    first = (opcode == 2) ? qpos : length - 1;
+    low = (window != 0 && first + 1 > window) ? first + 1 - window : 0;
+    high = last;
+    if (opcode == 3) begin
+      if (part_pages == 0 || part_count == 0) return;
+      if (low < part_first * part_pages * page_size) low = part_first * part_pages * page_size;
+      if (high > (part_first + part_count) * part_pages * page_size - 1) begin
+        high = (part_first + part_count) * part_pages * page_size - 1;
+      end
+    end
+    if (low > high) return;
+
+    // slices of the pages in range
+    for (longint unsigned e = low / page_size; e <= high / page_size; e++) begin
+      entry = mem_read(bt_addr + 4 * e) >> (8 * ((bt_addr + 4 * e) % MEM_BEAT_BYTES));
+      page = longint'(entry);
+      if (page >= pool_pages) continue;
+      for (longint unsigned h = kv_first; h < kv_first + kv_heads; h++) begin
+        base = page * page_stride + h * job.slice_bytes;
+        if (job.needed.exists(kpool_base + base)) job.needed[kpool_base + base]++;
+        else job.needed[kpool_base + base] = 1;
+        if (job.needed.exists(V_KEY | (vpool_base + base))) job.needed[V_KEY|(vpool_base+base)]++;
+        else job.needed[V_KEY|(vpool_base+base)] = 1;
+      end
+    end
+  endfunction
+
+  localparam int CMPL_DINDEX_LSB = 48;  // word 1, bits 31:16 of a completion entry
+
+  function automatic void job_done(logic [15:0] index);
+    foreach (live_jobs[i]) begin
+      if (live_jobs[i].index == index) begin
+        live_jobs.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void jobs_reset();
+    live_jobs.delete();
+  endfunction
+
+  // One K or V beat read. Returns an empty string or the reason it may not be read.
+  function automatic string charge_read(bit is_v, longint unsigned addr);
+    longint unsigned pool = is_v ? vpool_base : kpool_base;
+    longint unsigned tag = is_v ? V_KEY : 0;
+    longint unsigned offset;
+    longint unsigned slice;
+    string again = "";
+    if (addr < pool || page_stride == 0) return "outside the pool";
+    offset = addr - pool;
+    foreach (live_jobs[i]) begin
+      job_pages job = live_jobs[i];
+      if (job.slice_bytes == 0) continue;
+      slice = tag | (pool + offset / page_stride * page_stride +
+                     offset % page_stride / job.slice_bytes * job.slice_bytes);
+      if (!job.needed.exists(slice)) continue;
+      if (!job.reads.exists(tag | addr)) job.reads[tag|addr] = 0;
+      if (job.reads[tag|addr] < job.needed[slice]) begin
+        job.reads[tag|addr]++;
+        return "";
+      end
+      if (again == "") again = $sformatf("read again by job %0d", job.index);
+    end
+    return (again != "") ? again : "read with no job in flight needing its page";
+  endfunction
 
 endpackage

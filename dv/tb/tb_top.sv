@@ -256,6 +256,11 @@ module tb_top;
   // CYCLE COUNT AND WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    foreach (phase_cycle[i]) begin
+      if (first_kv_cycle >= 0 && cycle == longint'(first_kv_cycle) + phase_cycle[i]) begin
+        $display("hbm: read latency %0d to %0d from cycle %0d", phase_min[i], phase_max[i], cycle);
+      end
+    end
     if (settings_done && cycle >= timeout_cycles) begin
       $error("watchdog: case not finished after %0d cycles", cycle);
       $display("TB FAIL: watchdog after %0d cycles", cycle);

@@ -203,7 +203,8 @@ class Case:
                 if entry is None:
                     handle.write(f"{hexbeat(bytes(32))} 00000000\n")
                 elif isinstance(entry, tuple):
-                    handle.write(f"{hexbeat(entry[0])} {entry[1]:08X}\n")
+                    count = f" {entry[2]}" if len(entry) > 2 else ""
+                    handle.write(f"{hexbeat(entry[0])} {entry[1]:08X}{count}\n")
                 else:
                     handle.write(f"{hexbeat(entry)}\n")
 
@@ -355,6 +356,72 @@ def case_ring_wrap():
     case.expect_reg(CRING_PROD, total, 0xFFFF)
     case.expect_reg(JOBS_DONE, total)
     case.expect_reg(JOBS_FAILED, total // 2)
+    return case
+
+
+def case_ring_index_wrap():
+    # The 16-bit ring indices run through 0xFFFF. Rejected jobs, which read and write
+    # nothing but their entry, bring the indices near the wrap. Software then rewrites
+    # twelve slots as length-0 decode jobs, which are in flight while TAIL and PROD wrap.
+    case = Case("ring_index_wrap")
+    case.settings += ["seed 7", "lat 1 4 1 4", "bp 0", "timeout 3000000"]
+    case.setup(dring_log2=8, cring_log2=8)
+    slots = 256
+    rejected = dict(opcode=0, tag=0x5151)
+    for slot in range(slots):
+        case.slot(slot, desc(**rejected))
+
+    # bulk run up to the wrap, two half rings ahead of the checks
+    wrap_start = 0xFFF8
+    head = min(slots, wrap_start)
+    case.line(f"submit {head}")
+    done = 0
+    while done < wrap_start:
+        done = min(done + slots // 2, wrap_start)
+        case.line(f"wait_cmpl {done}")
+        if head < wrap_start:
+            count = min(slots // 2, wrap_start - head)
+            case.line(f"submit {count}")
+            head += count
+    case.expect_reg(DRING_TAIL, wrap_start, 0xFFFF)
+    case.expect_reg(CRING_PROD, wrap_start, 0xFFFF)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x701)
+    case.expect_cmpl.append((completion(0x5151, 0, ERR_DESC_MALFORMED, 1), 0xFFFFFFFF,
+                             wrap_start))
+
+    # length-0 jobs from index 0xFFFA to 0x0005, rejected ones around them
+    jobs = []
+    for index in range(wrap_start, wrap_start + 16):
+        slot = index % slots
+        if 0xFFFA <= index <= 0x10005:
+            number = index - 0xFFFA
+            tag = 0x2000 + number
+            data = desc(tag=tag, out=OUT_ADDR + OUT_SPAN * number)
+            case.line(f"mem {DRING_BASE + 64 * slot:X} {hexbeat(data[:32])}")
+            case.line(f"mem {DRING_BASE + 64 * slot + 32:X} {hexbeat(data[32:])}")
+            case.zero_output(number)
+            jobs.append(completion(tag, index & 0xFFFF))
+        else:
+            jobs.append(completion(0x5151, index & 0xFFFF, ERR_DESC_MALFORMED, 1))
+    case.expect_cmpl += jobs
+    case.line("submit 16")
+    case.line(f"wait_cmpl {wrap_start + 16}")
+    total = wrap_start + 16
+    case.expect_reg(DRING_TAIL, total & 0xFFFF, 0xFFFF)
+    case.expect_reg(CRING_PROD, total & 0xFFFF, 0xFFFF)
+    case.expect_reg(CRING_CONS, total & 0xFFFF, 0xFFFF)
+    case.expect_reg(JOBS_DONE, total)
+    case.expect_reg(JOBS_FAILED, total - 12)
+
+    # rejected jobs again from slot 8, past the wrap
+    case.line("submit 8")
+    case.line(f"wait_cmpl {total + 8}")
+    case.expect_cmpl.append((completion(0x5151, total & 0xFFFF, ERR_DESC_MALFORMED, 1),
+                             0xFFFFFFFF, 8))
+    case.expect_reg(DRING_TAIL, (total + 8) & 0xFFFF, 0xFFFF)
+    case.expect_reg(CRING_PROD, (total + 8) & 0xFFFF, 0xFFFF)
+    case.expect_reg(JOBS_DONE, total + 8)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
     return case
 
 
@@ -613,6 +680,7 @@ def case_drain():
 
 def main():
     for build in (case_reg_reset, case_reg_access, case_malformed_only, case_ring_wrap,
+                  case_ring_index_wrap,
                   case_cmpl_order, case_irq, case_quiesce, case_reset_mid, case_ring_errors,
                   case_ring_stop, case_drain):
         build().write()
