@@ -128,6 +128,8 @@ def main():
         "--report-only", action="store_true", help="report the data of an earlier run again"
     )
     parser.add_argument("--missed", action="store_true", help="list every point never reached")
+    parser.add_argument("--run-args", default="+verilator+seed+{seed} +verilator+rand+reset+2",
+                        help="options of every run; {seed} is replaced")
     args = parser.parse_args()
 
     os.chdir(ROOT)
@@ -163,7 +165,7 @@ def main():
             "--sim-cmd",
             shlex.join(["sh", "dv/coverage/cov_run.sh", args.binary, data_dir]),
             "--sim-run-args",
-            "+verilator+seed+{seed}",
+            args.run_args,
             "--build",
             os.path.join(build, "test"),
             "--tests",
