@@ -122,8 +122,8 @@ module tb_hbm_rd #(
             reason = charge_read(PORT == PORT_V, beat_addr);
             if (reason != "") begin
               if (double_reads == 0) begin
-                first_double_read = $sformatf("%s beat %h %s", PORT == PORT_V ? "V" : "K",
-                                              beat_addr, reason);
+                first_double_read =
+                    $sformatf("%s beat %h %s", PORT == PORT_V ? "V" : "K", beat_addr, reason);
                 $error("hbm: %s", first_double_read);
               end
               double_reads++;

@@ -294,16 +294,16 @@ module tb_host (
     eng_rst_n = 1'b1;
     @(posedge clk);
 
-    dring_head = '0;
-    prod_seen  = '0;
-    cmpl_index = '0;
-    dring_base = 0;
-    dring_log2 = 0;
-    cring_base = 0;
-    cring_log2 = 0;
-    kpool_base = 0;
-    vpool_base = 0;
-    pool_pages = 0;
+    dring_head  = '0;
+    prod_seen   = '0;
+    cmpl_index  = '0;
+    dring_base  = 0;
+    dring_log2  = 0;
+    cring_base  = 0;
+    cring_log2  = 0;
+    kpool_base  = 0;
+    vpool_base  = 0;
+    pool_pages  = 0;
     page_stride = 0;
     jobs_reset();
   endtask
@@ -392,8 +392,9 @@ module tb_host (
         write_lat_min = latency[2];
         write_lat_max = latency[3];
       end else if (word == "latphase") begin
-        if ($sscanf(lines[i], "%s %d %d %d", word, addr, latency[0], latency[1]) != 4 ||
-            (phase_cycle.size() > 0 && addr <= phase_cycle[$])) begin
+        if ($sscanf(
+                lines[i], "%s %d %d %d", word, addr, latency[0], latency[1]
+            ) != 4 || (phase_cycle.size() > 0 && addr <= phase_cycle[$])) begin
           fail({"bad line: ", lines[i]});
         end
         phase_cycle.push_back(addr);
@@ -578,8 +579,9 @@ module tb_host (
            ));
     end
     if (double_reads != 0) begin
-      fail($sformatf("%0d K and V beats read against the job rule, first: %s", double_reads,
-                     first_double_read));
+      fail($sformatf(
+           "%0d K and V beats read against the job rule, first: %s", double_reads, first_double_read
+           ));
     end
     if ($test$plusargs("expect_stale") && stale_responses == 0) begin
       fail("no response to a request from before the reset arrived after it");

@@ -225,12 +225,12 @@ package tb_pkg;
     // slices of the pages in range
     for (longint unsigned e = low / page_size; e <= high / page_size; e++) begin
       entry = mem_read(bt_addr + 4 * e) >> (8 * ((bt_addr + 4 * e) % MEM_BEAT_BYTES));
-      page = longint'(entry);
+      page  = longint'(entry);
       if (page >= pool_pages) continue;
       for (longint unsigned h = kv_first; h < kv_first + kv_heads; h++) begin
         base = page * page_stride + h * job.slice_bytes;
-        if (job.needed.exists(kpool_base + base)) job.needed[kpool_base + base]++;
-        else job.needed[kpool_base + base] = 1;
+        if (job.needed.exists(kpool_base + base)) job.needed[kpool_base+base]++;
+        else job.needed[kpool_base+base] = 1;
         if (job.needed.exists(V_KEY | (vpool_base + base))) job.needed[V_KEY|(vpool_base+base)]++;
         else job.needed[V_KEY|(vpool_base+base)] = 1;
       end
