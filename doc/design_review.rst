@@ -5,7 +5,7 @@ Before design work the plan was reviewed by reviewers who had no part in it
 and who had only the requirements and the plan (DR-1 to DR-11). A second
 review of the plan added R2-1 and R2-2. Our own architecture, interface and
 arithmetic notes change the plan in places, so they were reviewed the same way
-(R3-1 to R3-10). Each row gives the failing case, its severity, the
+(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model. Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. The status
 column says whether that test exists and passes in the current tree; the
 known-issues list in the README carries every row that is not yet covered.
@@ -213,11 +213,16 @@ known-issues list in the README carries every row that is not yet covered.
        0.25 % per key that the budget did not count. A flat 2,800-key row with
        V stepping from -1 to +1 errs by 2^-9.9.
      - medium
-     - The budget now counts it. The corrected weight w = e^x (1 - e^x) is not
-       taken yet and is a known issue, because the error stays inside 2^-9.
-     - ``make accuracy``, directed case ``flat, V steps at key 1620``
-       (1.06e-3 of max abs(V), held to the target)
-     - passes (inside the target), known issue for the bias
+     - The tail is second order: w = e^x - e^(2x) and ln w = x - e^x +
+       e^(2x)/2, with e^(2x)/2 from the same power-of-two table (arithmetic
+       note, "Exponential tail"). The extra power of two and subtraction sit
+       after the loop, and the loop keeps its four cycles.
+     - ``make accuracy``, directed case ``flat, V steps at key 1620`` and the
+       16K tail case with scores held just below -6 at S = 4 and S = 2;
+       ``wgt_unit``, ``wfunc_unit`` and ``mrg_step_unit`` at both ends of the
+       tail band
+     - passes: the directed case went from 1.06e-3 to 3.1e-6 of max abs(V), the
+       tail case from 6.4e-4 to 7.8e-5 at most
    * - R3-8
      - A pass that loads no queries (empty, merge, aborted) could free a bank
        that a later pass already holds, and a load would overwrite live
