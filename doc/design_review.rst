@@ -5,10 +5,11 @@ Before design work the plan was reviewed by reviewers who had no part in it
 and who had only the requirements and the plan (DR-1 to DR-11). A second
 review of the plan added R2-1 and R2-2. Our own architecture, interface and
 arithmetic notes change the plan in places, so they were reviewed the same way
-(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model. Each row gives the failing case, its severity, the
-fix or the reason for none, and the test or run that covers it. The status
-column says whether that test exists and passes in the current tree; the
-known-issues list in the README carries every row that is not yet covered.
+(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model. Each
+row gives the failing case, its severity, the fix or the reason for none, and
+the test or run that covers it. The status column says whether that test
+exists and passes in the current tree; the known-issues list in the README
+carries every row that is not yet covered.
 
 .. list-table::
    :header-rows: 1
