@@ -167,17 +167,38 @@ def run_test(copy, test, args):
     return "killed" if RUN_FAILURE.search(logs) else "no kill (no failure found)"
 
 
+def locate(row, lines):
+    """Index of the row's old text: its recorded line, else the nearest line that holds it."""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    hits = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
+        return None
+    return min(hits, key=lambda number: abs(number - index))
+
+
+def apply_mutant(row, root):
+    """Writes the row's fault into the tree at root and returns its line number, or None."""
+    target = os.path.join(root, row["file"])
+    lines = open(target).read().split("\n")
+    index = locate(row, lines)
+    if index is None:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(target, "w").write("\n".join(lines))
+    return index + 1
+
+
 def run_row(row, args):
     copy = os.path.abspath(os.path.join(args.build, row["id"]))
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    target = os.path.join(copy, row["file"])
-    lines = open(target).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
-    lines[index] = lines[index].replace(row["old"], row["new"])
-    open(target, "w").write("\n".join(lines))
+    number = apply_mutant(row, copy)
+    if number is None:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "old text gone"
+    row["line"] = str(number)
     tests = [row["test"]] if row["test"] else UNIT_TESTS[row["unit"]]
     outcome = "survived"
     for test in tests:
@@ -191,33 +212,88 @@ def run_row(row, args):
     return row, outcome
 
 
+# EQUIVALENCE PROOFS
+# dv/mutants/eqy/<id>.eqy reads the original tree at {gold} and the mutated one
+# at {gate}. Only a proof that eqy reports as passed counts.
+PROOFS = "dv/mutants/eqy"
+PROVED = "equivalent (eqy)"
+
+
+def prove_row(row, args):
+    template = os.path.join(PROOFS, f"{row['id']}.eqy")
+    if not os.path.exists(template):
+        return row, "no proof file"
+    work = os.path.abspath(os.path.join(args.build, f"{row['id']}-eqy"))
+    shutil.rmtree(work, ignore_errors=True)
+    gate = os.path.join(work, "gate")
+    shutil.copytree("rtl", os.path.join(gate, "rtl"))
+    number = apply_mutant(row, gate)
+    if number is None:
+        return row, "old text gone"
+    row["line"] = str(number)
+    config = os.path.join(work, f"{row['id']}.eqy")
+    text = open(template).read()
+    text = text.replace("{gold}", os.path.abspath(".")).replace("{gate}", gate)
+    open(config, "w").write(text)
+    try:
+        status = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
+                                cwd=work, capture_output=True, text=True,
+                                timeout=args.proof_timeout)
+    except subprocess.TimeoutExpired:
+        return row, "proof timed out"
+    open(os.path.join(work, "eqy.log"), "w").write(status.stdout + status.stderr)
+    if status.returncode == 0 and "Successfully proved designs equivalent" in status.stdout:
+        return row, PROVED
+    return row, "proof failed"
+
+
+LEAVES = ("old text gone", "no build")
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.only or row["id"] in args.only]
-    # Rows proved equivalent are not run; their result names the proof.
     proved = [row for row in selected if row["result"].startswith("equivalent")]
-    waived = [row for row in selected if row["id"] in args.waived]
+    waived = [row for row in selected if row["id"] in args.waived and row not in proved]
     selected = [row for row in selected if row not in proved and row not in waived]
-    killed = failures = 0
-    for row in proved + waived:
-        print(f"{row['id']} {row['unit']:5} {row['result']}"
-              f"{' (waived)' if row in waived else ''}", flush=True)
+    passed = failures = 0
+    leaving = []
+    for row in waived:
+        print(f"{row['id']} {row['unit']:5} {row['result']} (waived)", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Rows marked equivalent are not simulated; their proof runs again instead.
+        for row, outcome in pool.map(lambda r: prove_row(r, args), proved):
+            note = ""
+            if outcome == PROVED:
+                passed += 1
+            elif outcome in LEAVES:
+                leaving.append(row["id"])
+                failures += 1
+            elif row["id"] in args.known:
+                note = "(known issue)"
+            else:
+                failures += 1
+            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['file']}:{row['line']} {note}",
+                  flush=True)
         for row, outcome in pool.map(lambda r: run_row(r, args), selected):
             row["result"] = outcome
             note = ""
             if outcome == "killed":
-                killed += 1
-            elif outcome in ("line gone", "no build"):
-                note = "(leaves the table)"
+                passed += 1
+            elif outcome in LEAVES:
+                leaving.append(row["id"])
+                failures += 1
             elif row["id"] in args.known:
                 note = "(known issue)"
             else:
                 failures += 1
             print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']} {note}", flush=True)
+    for ident in leaving:
+        print(f"{ident} must leave the table, because its line is gone or it does not build. "
+              "Remove the row and draw its replacement with 'draw --add'.")
     if args.update:
         write_table(rows)
-    print(f"{killed + len(proved)} passed, {failures} failed")
+    print(f"{passed} passed, {failures} failed")
     return 1 if failures else 0
 
 
@@ -237,6 +313,7 @@ def main():
     run_parser.add_argument("--seed", type=int)
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--proof-timeout", type=int, default=600)
     run_parser.add_argument("--waived", nargs="*", default=[])
     run_parser.add_argument("--known", nargs="*", default=[])
     args = parser.parse_args()
