@@ -906,6 +906,35 @@ def scenario_random_faults(seed):
     return case
 
 
+# FAULT REPORT ORDER
+
+
+def scenario_write_fault_reuse(seed):
+    """Output write errors on every fourth job, so each reuses the tag of the last faulting job.
+
+    Between them run one long decode and two malformed descriptors, which write nothing. The
+    faulting job's single write is then often answered right behind the long job's, before
+    the long job is done, because responses to one ID return in order.
+    """
+    case = CaseBuilder(seed, page_stride=64 * 1024)
+    case.lat = (200, 400, 50, 1500)
+    case.backpressure = 0
+    short = case.add_sequence(16, 16, FP8, 64, heads=1)
+    long = case.add_sequence(4096, 64, FP8, 64, heads=1)
+    for _ in range(6):
+        desc = case.submit(case.job(short, group=1, length=0))
+        case.fault(desc.out_addr, desc.out_addr + 127, "SLVERR", "W")
+        case.submit(case.job(long, group=1))
+        for _ in range(2):
+            desc = case.job(short, group=1)
+            desc.opcode = 7
+            case.submit(desc)
+    desc = case.submit(case.job(short, group=1, length=0))
+    case.fault(desc.out_addr, desc.out_addr + 127, "SLVERR", "W")
+    case.submit(case.job(short, group=1))
+    return case
+
+
 SCENARIOS = {
     "decode_fp8": (scenario_decode(FP8), 11),
     "decode_int8": (scenario_decode(INT8), 12),
@@ -943,6 +972,7 @@ SCENARIOS = {
     "dr6_token_scales": (scenario_dr6_token_scales, 33),
     "dr10_watchdog_fence": (scenario_dr10_watchdog_fence, 34),
     "reset_decode": (scenario_reset_decode, 35),
+    "write_fault_reuse": (scenario_write_fault_reuse, 50),
 }
 
 
