@@ -116,7 +116,7 @@ def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of the tree, "
                      "never to the product.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -236,11 +236,13 @@ def prove_row(row, args):
     text = text.replace("{gold}", os.path.abspath(".")).replace("{gate}", gate)
     open(config, "w").write(text)
     try:
-        status = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
+        status = subprocess.run(["eqy", "-f", "-j", "1", "-d", os.path.join(work, "eqy"), config],
                                 cwd=work, capture_output=True, text=True,
                                 timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
         return row, "proof timed out"
+    except FileNotFoundError:
+        return row, "no eqy"
     open(os.path.join(work, "eqy.log"), "w").write(status.stdout + status.stderr)
     if status.returncode == 0 and "Successfully proved designs equivalent" in status.stdout:
         return row, PROVED
