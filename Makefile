@@ -54,10 +54,13 @@ accuracy:
 #     finds no other partition that differs.
 # M24 runs the abort-vector loop one index past the last tag. The equivalence
 #     checker proves every partition equal but the loop variable itself.
-# Known survivors, listed in the README: M05, M25 and M31 look equivalent but
-# are not proved, M09 and M11 need a test.
+# Rows proved equivalent (dv/mutants/eqy) are proved again instead of run.
+# Known survivors, listed in the README: M05 and M25 change a register only
+# while the logic that reads it ignores it, but are not proved, and M09 only
+# moves a job end of hh_kvf by one cycle, which changes no order, code or
+# result that a test checks.
 MUTANT_WAIVED ?= M15 M24
-MUTANT_KNOWN ?= M05 M09 M11 M25 M31
+MUTANT_KNOWN ?= M05 M09 M25
 mutants:
 	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN)
