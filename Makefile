@@ -48,18 +48,17 @@ accuracy:
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
 # copy of the tree and run against the test that catches it.
-# Waived survivors, both equivalent:
+# Rows proved equivalent (dv/mutants/eqy) are proved again instead of run.
+# Waived survivor:
 # M15 sets a done report's valid flop to 1 in reset. It is read only together
 #     with busy_q of its tag, which resets to 0, and the equivalence checker
 #     finds no other partition that differs.
-# M24 runs the abort-vector loop one index past the last tag. The equivalence
-#     checker proves every partition equal but the loop variable itself.
-# Rows proved equivalent (dv/mutants/eqy) are proved again instead of run.
 # Known survivors, listed in the README: M05 and M25 change a register only
-# while the logic that reads it ignores it, but are not proved, and M09 only
-# moves a job end of hh_kvf by one cycle, which changes no order, code or
+# while the logic that reads it ignores it, but are not proved. For M25 eqy
+# finds a difference only from a start state that no reset has reached. M09
+# only moves a job end of hh_kvf by one cycle, which changes no order, code or
 # result that a test checks.
-MUTANT_WAIVED ?= M15 M24
+MUTANT_WAIVED ?= M15
 MUTANT_KNOWN ?= M05 M09 M25
 mutants:
 	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
