@@ -269,7 +269,7 @@ def run(args):
             if outcome == PROVED:
                 passed += 1
             elif outcome in LEAVES:
-                leaving.append(row["id"])
+                leaving.append((row["id"], outcome))
                 failures += 1
             elif row["id"] in args.known:
                 note = "(known issue)"
@@ -283,16 +283,16 @@ def run(args):
             if outcome == "killed":
                 passed += 1
             elif outcome in LEAVES:
-                leaving.append(row["id"])
+                leaving.append((row["id"], outcome))
                 failures += 1
             elif row["id"] in args.known:
                 note = "(known issue)"
             else:
                 failures += 1
             print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']} {note}", flush=True)
-    for ident in leaving:
-        print(f"{ident} must leave the table, because its line is gone or it does not build. "
-              "Remove the row and draw its replacement with 'draw --add'.")
+    for ident, outcome in leaving:
+        print(f"{ident} must leave the table ({outcome}). Remove its row and draw a "
+              "replacement with 'draw --add'.")
     if args.update:
         write_table(rows)
     print(f"{passed} passed, {failures} failed")
