@@ -66,21 +66,31 @@ module hh_wgt_chk #(
   else $error("hh_wgt: weight words out of range for their op");
 
   // The two words of a mixing op add up to one within 1.5 units of 2^-24, the
-  // rounding of the second-order tail.
+  // rounding of the second-order tail. The sum is formed exactly in fixed point
+  // with 60 fraction bits, because shortreal conversions differ between
+  // simulators.
+  localparam int FIX_FRAC = 60;
+  localparam logic signed [63:0] FIX_ONE = 64'sd1 <<< FIX_FRAC;
+  localparam logic signed [63:0] SUM_SLACK = 64'sd3 <<< (FIX_FRAC - 25);
+
+  // Value of a word in [0, 1] times 2^60, truncated.
+  function automatic logic signed [63:0] word_fix(input logic [31:0] word);
+    logic [63:0] mant;
+    int shift;
+    mant  = {40'd0, word[30:23] != 8'd0, word[22:0]};
+    shift = int'(word[30:23] == 8'd0 ? 8'd1 : word[30:23]) - 150 + FIX_FRAC;
+    word_fix = (shift >= 0) ? signed'(mant << shift) : signed'(mant >> -shift);
+  endfunction
+
   function automatic logic sums_ok(input logic [NUM_ROWS*3-1:0] ops,
                                    input logic [NUM_ROWS*32-1:0] ws,
                                    input logic [NUM_ROWS*32-1:0] omws);
+    logic signed [63:0] excess;
     sums_ok = 1'b1;
     for (int r = 0; r < NUM_ROWS; r++) begin
-      real w;
-      real omw;
-      real excess;
       if (ops[r*3+:3] inside {OP_UPDATE, OP_SCALE, OP_MERGE}) begin
-        // Widen each word first, because a sum of two shortreals is rounded to shortreal.
-        w = $bitstoshortreal(ws[r*32+:32]);
-        omw = $bitstoshortreal(omws[r*32+:32]);
-        excess = w + omw - 1.0;
-        if (excess > 1.5 * 2.0 ** -24 || excess < -1.5 * 2.0 ** -24) sums_ok = 1'b0;
+        excess = word_fix(ws[r*32+:32]) + word_fix(omws[r*32+:32]) - FIX_ONE;
+        if (excess > SUM_SLACK || excess < -SUM_SLACK) sums_ok = 1'b0;
       end
     end
   endfunction
