@@ -23,3 +23,16 @@ SYNTH_LIBS := \
 SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --threads 8 --blackbox fakeram7_64x256
+
+# Layout synthesis keeps its inner stages, which guide the equivalence checker.
+PNR_THREADS ?= 4
+PNR_SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --same-polarity --provable --threads $(PNR_THREADS) --blackbox fakeram7_64x256
+
+# The stock OpenROAD-flow-scripts flow with the router's own executable.
+PNR_FLOW_CMD ?= $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr) \
+  NUM_CORES=$(PNR_THREADS)
+
+# Equivalence of a routed netlist with its RTL, proved or failed.
+EQUIV_CMD ?= tools/equiv.sh

@@ -1,0 +1,72 @@
+#!/bin/bash
+set -euo pipefail
+
+if [ $# -lt 5 ]; then
+  echo "usage: $0 WORK TOP NETLIST STAGES FILELIST [-G NAME=VALUE ..]" >&2
+  exit 2
+fi
+
+work=$1
+top=$2
+netlist=$3
+stages=$4
+filelist=$5
+shift 5
+params=("$@")
+
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeram7_64x256.lib"
+)
+
+# INPUTS
+# eqcheck refuses inputs in its own folder and paths through links, so the
+# inputs are copied one folder below a real working folder.
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$netlist" "$work/in/net.v"
+cp -r "$(realpath "$stages")" "$work/in/stages"
+
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+gatesyn ref --top "$top" "${params[@]}" "${lib_args[@]}" --blackbox fakeram7_64x256 \
+  -f "$filelist" -o "$work/in/ref.v" --findings "$work/in/findings.txt"
+
+# JOB
+# An x of the RTL (a read past the end of an array at reduced sizes) may take
+# any value in the netlist, as in synthesis.
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt"; then
+  golden_x=dont_care
+fi
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+threads: ${EQUIV_THREADS:-4}
+report_json: report.json
+log_file: eqcheck.log
+JOB
+
+# PROOF
+# Exit 0 is a proof. A difference, a time-out or no answer fails.
+cd "$work"
+eqcheck --config job.yaml
