@@ -10,7 +10,8 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 ONLY ?=
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit clean \
+  pnr pnr-synth pnr-flow pnr-check pnr-equiv
 
 all: ci
 
@@ -85,5 +86,47 @@ synth-unit:
 
 synth:
 	$(MAKE) synth-unit UNIT=hh_top UNIT_SDC=syn/hh_top.sdc
+
+# LAYOUT (outside CI)
+# The whole engine is placed and routed at one row and 32 lanes, the smallest
+# size that keeps every reorder-buffer macro (syn/pnr/README.rst).
+PNR_TOP ?= hh_top
+PNR_PARAMS ?= NUM_ROWS=1 DOT_WIDTH=32
+PNR_NAME ?= hh_top_r1_d32
+PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
+PNR_FLOW_DIRS := results reports logs
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
+PNR_REPORTS := $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
+PNR_LOGS := $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
+
+# pnr-check and pnr-equiv read the last flow run. Both run even if one fails.
+pnr: pnr-flow
+	status=0; \
+	  $(MAKE) pnr-check || status=1; \
+	  $(MAKE) pnr-equiv || status=1; \
+	  exit $$status
+
+pnr-synth:
+	rm -rf $(PNR_DIR)/synth
+	mkdir -p $(PNR_DIR)/synth
+	$(SYNTH_CMD) --top $(PNR_TOP) $(foreach p,$(PNR_PARAMS),-G $(p)) $(PNR_SYNTH_FLAGS) \
+	  --sdc syn/pnr/hh_top.sdc --stages $(PNR_DIR)/synth/stages -f $(RTL_F) \
+	  -o $(PNR_DIR)/synth/netlist.v --stat $(PNR_DIR)/synth/cells.txt \
+	  > $(PNR_DIR)/synth/synth.log 2>&1; \
+	  status=$$?; tail -n 20 $(PNR_DIR)/synth/synth.log; exit $$status
+
+pnr-flow: pnr-synth
+	rm -rf $(addprefix $(PNR_DIR)/,$(PNR_FLOW_DIRS) objects)
+	$(PNR_FLOW_CMD) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_DIR) \
+	  PNR_TOP=$(PNR_TOP) PNR_NAME=$(PNR_NAME) PNR_NETLIST=$(PNR_DIR)/synth/netlist.v \
+	  > $(PNR_DIR)/flow.log 2>&1; \
+	  status=$$?; tail -n 40 $(PNR_DIR)/flow.log; exit $$status
+
+pnr-check:
+	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --corners WC BC
+
+pnr-equiv:
+	$(EQUIV_CMD) $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
+	  $(RTL_F) $(foreach p,$(PNR_PARAMS),-G $(p))
 
 include Makefile.cov

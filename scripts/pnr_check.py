@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Fail a routed block on unrouted nets, router DRC violations or negative slack."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+SLACK_LINE = re.compile(
+    r"^(?P<corner>\w+) (?P<check>setup|hold) worst (?P<worst>-?[\d.]+) "
+    r"total (?P<total>-?[\d.]+) endpoints (?P<endpoints>\d+)$"
+)
+UNROUTED_LINE = re.compile(r"^unrouted (?P<count>\d+)$")
+DRC_METRIC = "detailedroute__route__drc_errors"
+
+
+def read_signoff(path, corners, errors):
+    slacks = {}
+    unrouted = None
+    for line in path.read_text().splitlines():
+        slack = SLACK_LINE.match(line)
+        count = UNROUTED_LINE.match(line)
+        if slack:
+            slacks[(slack["corner"], slack["check"])] = (
+                float(slack["worst"]),
+                float(slack["total"]),
+            )
+        elif count:
+            unrouted = int(count["count"])
+        else:
+            errors.append(f"{path.name}: cannot parse '{line}'")
+
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                errors.append(f"{path.name}: no {check} slack at {corner}")
+    if unrouted is None:
+        errors.append(f"{path.name}: no unrouted-net count")
+    return slacks, unrouted
+
+
+def read_metric(path, key, errors):
+    try:
+        metrics = json.loads(path.read_text())
+    except (OSError, ValueError) as error:
+        errors.append(f"{path}: {error}")
+        return None
+    if key not in metrics:
+        errors.append(f"{path.name}: no {key}")
+        return None
+    return metrics[key]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--reports", type=Path, required=True)
+    parser.add_argument("--logs", type=Path, required=True)
+    parser.add_argument("--corners", nargs="+", required=True)
+    args = parser.parse_args()
+
+    errors = []
+    signoff = args.reports / "6_signoff.rpt"
+    route = args.logs / "5_2_route.json"
+    final = args.logs / "6_report.json"
+    for path in (signoff, route, final):
+        if not path.is_file():
+            errors.append(f"missing report {path}")
+    if errors:
+        print("\n".join(errors))
+        return 1
+
+    slacks, unrouted = read_signoff(signoff, args.corners, errors)
+    drc = read_metric(route, DRC_METRIC, errors)
+    cells = read_metric(final, "finish__design__instance__count", errors)
+    die = read_metric(final, "finish__design__die__area", errors)
+
+    # FIGURES
+    print(f"cells {cells}, die area {die} um2")
+    print(f"router DRC violations {drc}, unrouted nets {unrouted}")
+    for (corner, check), (worst, total) in sorted(slacks.items()):
+        print(f"{corner} {check}: worst slack {worst:.1f} ps, total negative {total:.1f} ps")
+
+    # VERDICT
+    if drc is not None and drc != 0:
+        errors.append(f"{drc} router DRC violations")
+    if unrouted:
+        errors.append(f"{unrouted} unrouted nets")
+    for (corner, check), (worst, _) in sorted(slacks.items()):
+        if worst < 0:
+            errors.append(f"negative {check} slack at {corner}: {worst:.1f} ps")
+
+    for error in errors:
+        print(f"FAIL: {error}")
+    if not errors:
+        print("PASS")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
