@@ -27,5 +27,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# REPAIR
+# Setup and hold are repaired once, after global routing, and not after the
+# clock tree as well, because a repair pass on this block takes tens of minutes.
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)signoff.tcl
