@@ -72,11 +72,13 @@ def main():
 
     slacks, unrouted = read_signoff(signoff, args.corners, errors)
     drc = read_metric(route, DRC_METRIC, errors)
-    cells = read_metric(final, "finish__design__instance__count", errors)
+    cells = read_metric(final, "finish__design__instance__count__stdcell", errors)
+    macros = read_metric(final, "finish__design__instance__count__macros", errors)
     die = read_metric(final, "finish__design__die__area", errors)
 
     # FIGURES
-    print(f"cells {cells}, die area {die} um2")
+    # The cell count leaves out fill cells and counts tap cells.
+    print(f"standard cells {cells}, macros {macros}, die area {die} um2")
     print(f"router DRC violations {drc}, unrouted nets {unrouted}")
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print(f"{corner} {check}: worst slack {worst:.1f} ps, total negative {total:.1f} ps")
