@@ -89,7 +89,7 @@ synth:
 
 # LAYOUT (outside CI)
 # The whole engine is placed and routed at one row and 32 lanes, the smallest
-# size that keeps every reorder-buffer macro (syn/pnr/README.rst).
+# size that keeps every reorder-buffer macro.
 PNR_TOP ?= hh_top
 PNR_PARAMS ?= NUM_ROWS=1 DOT_WIDTH=32
 PNR_NAME ?= hh_top_r1_d32
