@@ -41,6 +41,9 @@ gatesyn ref --top "$top" "${params[@]}" "${lib_args[@]}" --blackbox fakeram7_64x
   -f "$filelist" -o "$work/in/ref.v" --findings "$work/in/findings.txt"
 
 # JOB
+# The reset is named because the reset synchronizer's output register has no
+# partner of its own in the reference, and without it no relation between
+# the registers is found.
 # An x of the RTL (a read past the end of an array at reduced sizes) may take
 # any value in the netlist, as in synthesis.
 golden_x=free
@@ -59,6 +62,8 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 4
 hints: ['in/stages']
 budget_wall_s: ${EQUIV_WALL_S:-3600}
 threads: ${EQUIV_THREADS:-4}
