@@ -255,7 +255,7 @@ carries every row that is not yet covered.
        previous round is still in the V line counts as resident. It is handed
        back and reserved again, and the V beat of the round in between then
        returns into a slot that a newer burst owns. This needs a V line longer
-       than the buffer less the hand-back limit (26 reads against 448 in the
+       than the buffer less the hand-back limit (27 reads against 448 in the
        shipped unit).
      - none at the shipped sizes
      - The rule is stated in the K/V read protocol note. ``hh_kvf_slot_chk``

@@ -148,7 +148,7 @@ Decisions it forced
   ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous
   round is still unread. The span counts as resident, it is handed back and reserved again,
   and the late V beat of the round in between returns into a slot that a newer
-  burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (26) are ahead of
+  burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (27) are ahead of
   the V line and a slot is handed back at least 448 reads after it was read,
   so the shipped sizes hold this with room. ``hh_kvf_slot_chk`` checks the
   rule when it is elaborated and checks at every hand-back that both beats of
