@@ -31,9 +31,10 @@ carries every row that is not yet covered.
        key. A merge below the drop threshold returns state a. The fixed-point
        range of x holds the whole band from the drop threshold to 11, so
        clipping only selects a take or a drop.
-     - ``dr1_len9``, ``dr1_len3`` (top level, against float64 and the model);
-       score steps past both bounds in the ``hh_wgt`` unit testbench
-     - passes: ``dr1_substream``, ``dr1_merge`` and ``score_steps`` bit-exact against the model, ``wgt_unit`` steps past both bounds; the float64 comparison is the model's accuracy sweep, not these cases
+     - ``dr1_substream``, ``dr1_merge`` and ``score_steps`` (top level,
+       against the model), ``wgt_unit`` (steps past both bounds), and the
+       directed cases of ``make accuracy`` against float64
+     - passes
    * - DR-2
      - One key per cycle needs a 1,024-bit write and read per port per cycle.
        With two banks, writes collide with the V read in half the cycles and
@@ -42,9 +43,10 @@ carries every row that is not yet covered.
      - Eight banks by beat address, four macros each. Reads win, a write queue
        takes the loser, RREADY drops only when the queue is full. V beats may
        be staged early.
-     - ``hh_kvf`` unit testbench with interleaved returns and RVALID gaps;
-       RREADY-low cycles reported by the decode throughput run
-     - passes: ``kvf_interleave``, ``kvf_reverse``, ``kvf_collide``; RREADY low at most 8 cycles in the throughput runs
+     - ``kvf_interleave``, ``kvf_reverse`` and ``kvf_collide`` (``hh_kvf``
+       unit testbench), and the RREADY-low counts of the ``perf_*`` runs
+     - passes, and the ``perf_*`` runs of ``make test`` report RREADY low on
+       at most 8 cycles
    * - DR-3
      - Pool registers laid out for FP8, d = 128, 16-token pages. A BF16,
        d = 256, 64-token descriptor passes a page-count check and reads 250 MB
@@ -52,9 +54,10 @@ carries every row that is not yet covered.
      - high
      - PAGE_STRIDE register. Parse rejects a job whose highest KV head's slice
        ends past the stride. Addresses use the stride.
-     - malformed-descriptor tests for each oversize combination; the pool
-       bound checker on the K and V ports in every test
-     - passes: ``malformed`` (SLICE_STRIDE), pool bound checker in every top-level test
+     - ``malformed`` and ``malformed_only`` (check 14, SLICE_STRIDE), and the
+       pool bound checker of ``hh_top_chk`` in every top-level test
+     - passes, with one oversize combination (FP8, d = 128, 16-token pages)
+       rather than each
    * - DR-4
      - Job A hits an out-of-pool entry at index 0 with block-table bursts
        outstanding, completes, and its tag goes to job E. A's late burst
@@ -64,9 +67,10 @@ carries every row that is not yet covered.
        abort vector before each request. Every unit holds the end marker until
        the job has nothing outstanding. A tag is reused only after its
        completion is written. A rejected job is one end marker with no read.
-     - ``bt_oop_entry0_late_slverr`` with 400-cycle latency; malformed
-       descriptor with a misaligned query address and no read issued
-     - passes: ``dr4_late_bt_error`` (recovery 1,291 cycles), ``malformed_only`` with no job read
+     - ``dr4_late_bt_error`` (400-cycle latency, SLVERR on the late beats,
+       recovery within 2,000 cycles) and ``malformed_only`` (check 12, a
+       misaligned query address, with ``+no_job_reads``)
+     - passes
    * - DR-5
      - One-key context, INT8 V with scale 0.0123. BF16 rounding of the output
        alone reaches 2^-8 of abs(o), above 2^-9 of max abs(V), on about 8 % of
@@ -77,7 +81,8 @@ carries every row that is not yet covered.
        rounding, and its own error is reported beside it.
      - accuracy run (``make accuracy``) reporting both figures against float64
        and onnxruntime
-     - run: ``make accuracy`` reports both; the BF16 excess (2.5e-3) is a known issue
+     - ``make accuracy`` reports both. The BF16 excess (2.5e-3) is a known
+       issue.
    * - DR-6
      - d = 256, FP8, 64-token pages with per-token scales at the end of the
        slice: key 0 needs the slice's last beats and about 555 beats must be
@@ -85,8 +90,10 @@ carries every row that is not yet covered.
      - medium
      - Superseded by R2-1: per-token scales live in separate arrays read over
        the M port, so every slice starts with its first token.
-     - decode throughput run at d = 256, FP8, 64-token pages, per-token scales
-     - passes in ``make test``: ``perf_tok_d256``, a stream at 0.453 keys per cycle against 0.45; the lone job ``dr6_token_scales`` runs at 0.433
+     - ``perf_tok_d256`` (a stream) and ``dr6_token_scales`` (a lone job) at
+       d = 256, FP8, 64-token pages, per-token scales
+     - ``perf_tok_d256`` misses its floor of 0.45 keys per cycle (0.449), a
+       known issue. The lone job ``dr6_token_scales`` is reported only.
    * - DR-7
      - o(1 - w) + t as a separate multiply and add takes the whole 4-cycle
        budget with no room for the state read and write. A hold done as w = 0
@@ -94,8 +101,10 @@ carries every row that is not yet covered.
      - medium
      - Fused multiply-add with one rounding, state in flops, and a hold that
        does no arithmetic on V.
-     - synthesis timing of the loop at 333 MHz; ``nan_v_masked_rows``
-     - ``make synth`` meets 3.0 ns for the whole engine and for the flat ``hh_out_row``; ``nonfinite`` and ``random_nonfinite`` pass
+     - ``make synth`` (the engine and the flat ``hh_out_row`` at 3.0 ns),
+       ``nonfinite`` (infinite V seen by some prefill rows) and
+       ``random_nonfinite``
+     - passes
    * - DR-8
      - Reset pulses with reads and writes outstanding. A stale descriptor
        response is parsed as the new descriptor, a stale page lands on a new
@@ -104,25 +113,27 @@ carries every row that is not yet covered.
      - A quiet interval after reset in which every R and B response is dropped
        and nothing is issued, while registers are live. Quiesce before a
        planned reset.
-     - ``reset_mid_traffic`` (register access in the first cycle after
-       release, then a job checked bit-exactly); ``quiesce_then_reset``
-     - passes: ``reset_mid`` (3 seeds), ``reset_decode`` (2 seeds), ``quiesce``; a reset right after quiesce is not a test of its own
+     - ``reset_mid`` and ``reset_decode`` (register access in the first cycle
+       after release, then jobs checked bit-exactly), ``quiesce`` (ends with a
+       reset once QUIESCED is set)
+     - passes. No job runs after the reset in ``quiesce``.
    * - DR-9
      - A lone single-KV-head job of 4,096 keys lands between 89 % and 94 %;
        measuring only an eight-head job would hide it.
      - medium
      - ``hh_mrg`` writes each row as soon as it is ready. The measurement
        reports a stream of single-head jobs, one eight-head job and a lone job.
-     - decode throughput run printing all three figures
-     - measured: 0.914, 0.924 and 0.79 keys per cycle
+     - ``perf_stream``, ``perf_heads`` and ``perf_lone`` in ``make test``
+     - the stream and the eight-head job pass 0.90. The lone job lands at
+       0.792 and is reported only, a known issue.
    * - DR-10
      - A 16K-context partition job is followed by its fenced merge. The merge
        waits on the fence and a watchdog sized for its own work aborts it.
      - medium
      - The watchdog counts only while the job is the oldest uncompleted one
        and the completion ring has room.
-     - ``wdog_fenced_merge``; ``wdog_stall`` expecting the watchdog code
-     - passes: ``dr10_watchdog_fence``, ``watchdog``
+     - ``dr10_watchdog_fence``, and ``watchdog`` expecting the watchdog code
+     - passes
    * - DR-11
      - A K response is lost. The watchdog aborts the job, but the drain waits
        for that ID forever.
@@ -130,9 +141,9 @@ carries every row that is not yet covered.
      - No change. AXI requires every response, and a second recovery path for
        a fault outside the protocol is not worth its risk. The engine stays
        draining, shows its outstanding counts, and reset recovers.
-     - ``wdog_late_response``: responses delayed past the budget and then
-       delivered, checking DRAINING, the code and the next job
-     - passes: ``drain`` (a K page answered after 20,000 cycles)
+     - ``drain``: a K page answered 20,000 cycles late, checking DRAINING,
+       OUTST_K, the watchdog code and the next job
+     - passes
    * - R2-1
      - d = 128, FP8, 16-token pages with per-token scales inside the slice: a
        slice is 17 beats, every odd head crosses 4 KB, each page needs two
@@ -142,8 +153,8 @@ carries every row that is not yet covered.
      - Per-token scales live in separate K and V arrays indexed by page, head
        and token, read over the M port. Slices stay power-of-two sized and
        each is one burst.
-     - decode throughput run with per-token scales
-     - passes in ``make test``: ``perf_tok_stream`` (0.910 keys per cycle) and ``perf_tok_heads`` (0.926) against 0.90
+     - ``perf_tok_stream`` and ``perf_tok_heads`` in ``make test``
+     - passes (floor 0.90)
    * - R2-2
      - Jobs 1 to 4 in flight, job 1's completion write returns SLVERR once, the
        plan halts the engine and jobs 2 to 4 never complete.
@@ -151,8 +162,8 @@ carries every row that is not yet covered.
      - The failed entry's index and first words are latched in CWERR
        registers, IRQ_STATUS.CWERR is raised, and the next job's entry is
        written.
-     - ``cmpl_write_error``
-     - passes: ``ring_errors``
+     - ``ring_errors``
+     - passes
    * - R3-1
      - d = 256: the notes said a merge item and the read-out act on one word
        of a lane, while a lane holds two words per substream. Substream 1's
@@ -257,7 +268,7 @@ carries every row that is not yet covered.
        returns into a slot that a newer burst owns. This needs a V line longer
        than the buffer less the hand-back limit (27 reads against 448 in the
        shipped unit).
-     - none at the shipped sizes
+     - low (out of reach at the shipped sizes)
      - The rule is stated in the K/V read protocol note. ``hh_kvf_slot_chk``
        checks it at elaboration and checks every hand-back at run time.
      - ``make model`` (``kvf_rob``, which fails with ``V_LAG`` set to 5),
