@@ -1,15 +1,12 @@
 Interface specification
 =======================
 
-This note specifies what is seen at the ports and registers of ``hh_top``.
-It is complete enough to verify the engine from, together with the
-arithmetic specification, which defines every computed value bit-exactly.
-
 Software places descriptors in a ring in memory, advances the ring's head
 register, and reads one completion entry per descriptor from a second ring.
 The engine reads the descriptor, the sequence's block table, its queries and
 its key-value pages, and writes the outputs (or partial states) before it
-writes the completion entry.
+writes the completion entry. The arithmetic specification defines every
+computed value.
 
 Ports
 -----
@@ -441,13 +438,13 @@ non-finite scale poisons rows as follows. A key is flagged when an element of
 its K or V or one of its scales is non-finite. A row's query is flagged when
 one of its elements is non-finite, and every row's query is flagged when
 SM_SCALE is non-finite. A row is poisoned when it attends a flagged key within
-its bounds, or when its own query is flagged and it attends at least one key. A poisoned row writes
-0x7FC0 in every element, or a partial state with the poison flag. The job
-completes normally and its completion entry has NONFINITE set. A partition
-job that writes a partial state with the poison flag sets NONFINITE too. A
-merge job poisons a row when any of its partial states for that row is
-poisoned and sets NONFINITE. The NONFINITE bit of a job that ends with an
-error code is not specified.
+its bounds, or when its own query is flagged and it attends at least one key.
+A poisoned row writes 0x7FC0 in every element, or a partial state with the
+poison flag. The job completes normally and its completion entry has NONFINITE
+set. A partition job that writes a partial state with the poison flag sets
+NONFINITE too. A merge job poisons a row when any of its partial states for
+that row is poisoned and sets NONFINITE. The NONFINITE bit of a job that ends
+with an error code is not specified.
 
 Faults and aborts
 -----------------
@@ -460,10 +457,10 @@ fault              outcome
 parse check        no read for the job, completion with DESC_MALFORMED
 descriptor read    completion with DESC_READ, USER_TAG 0
 block-table entry  no read is ever issued to the page or to any later page
-out of pool        of the job; completion with BT_OUT_OF_POOL
-read error         no further read for the job; completion with its code
-write error        no further write for the job; completion with OUT_WRITE
-watchdog           no further read or write for the job; completion with
+out of pool        of the job, completion with BT_OUT_OF_POOL
+read error         no further read for the job, completion with its code
+write error        no further write for the job, completion with OUT_WRITE
+watchdog           no further read or write for the job, completion with
                    WATCHDOG
 ================== ==========================================================
 
@@ -507,7 +504,7 @@ Quiesce and enable
 ------------------
 
 Clearing CTRL.ENABLE stops descriptor fetches. Jobs already fetched run to
-completion. Setting CTRL.QUIESCE also stops fetches; once no job is in flight
+completion. Setting CTRL.QUIESCE also stops fetches. Once no job is in flight
 and nothing is outstanding on any port, STATUS.QUIESCED and IRQ_STATUS.IDLE
 are set. Clearing QUIESCE resumes fetching if ENABLE is set.
 
@@ -517,18 +514,21 @@ Requests that meet
 ================================ =============================================
 case                             outcome
 ================================ =============================================
-HEAD written while the engine    safe; the engine sees the old or the new value
+HEAD written while the engine    safe, the engine sees the old or the new value
 reads descriptors                and fetches up to it
-completion ring full             the engine waits; the watchdog does not count
-CONS written while the engine    the write takes effect the next cycle; the
+completion ring full             the engine waits, and the watchdog does not
+                                 count
+CONS written while the engine    the write takes effect the next cycle, and the
 writes an entry                  entry in progress is not affected
 two jobs write one address       order not specified, unless the later job is
                                  fenced
+a job reads what an earlier job  the value read is not specified, unless the
+in flight writes                 later job is fenced
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
 register write to an idle-only   ignored, SLVERR
 register while not idle
-AXI-Lite read and write in one   both complete; the read returns the value
+AXI-Lite read and write in one   both complete, and the read returns the value
 cycle to the same register       before the write
 access in the first cycle after  completes normally
 reset
