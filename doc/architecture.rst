@@ -173,11 +173,12 @@ items (``OP_SCALE``, ``OP_MERGE`` and ``OP_COPY``, with ``wgt_sub`` the
 destination and ``wgt_sub_b`` the source) for the pairs (0, 1) into 0 and
 (2, 3) into 2, then (0, 2) into 0. An item that reads a word written by an
 earlier item follows it by at least ``OUT_OP_LAT`` cycles, which is also the
-loop budget of a substream's state in ``hh_out``. It then forwards the END item, whose per-row fields carry
-the row's final s (in ``wgt_w``), ln w (in ``wgt_omw``) and its empty and
-poison flags (in ``wgt_op``). ``hh_out`` records those, reads out word 0 of
-every row through ``out_rd_*``, 32 lanes per beat, rows in order, and pulses
-``out_release`` when the last beat is taken.
+loop budget of a substream's state in ``hh_out``. It then forwards the END
+item, whose per-row fields carry the row's final s (in ``wgt_w``), ln w (in
+``wgt_omw``) and its empty and poison flags (in ``wgt_op``). ``hh_out``
+records those, reads out word 0 of every row through ``out_rd_*``, 32 lanes
+per beat, rows in order, and pulses ``out_release`` when the last beat is
+taken.
 
 ``hh_out`` also poisons a row on its own when the V of a key that the row
 attends is non-finite, and ORs that into ``out_rd_poison``.

@@ -425,9 +425,8 @@ round to the same FP32 value, an error of 2^−8.0. Both are limits of the
 specification, not faults of the implementation, and the reference model
 gives the same two scores (+0, and two equal values of 131,072).
 
-The accuracy sweep of the reference model (FP8, INT8 and BF16 caches, 1,024
-and 4,096 keys, spreads 10 and 40, and FP8 and INT8 at 16,384 keys, whole and
-split) measured at most 4.7e−5 of the largest abs(V) on the FP32 result.
+``make accuracy`` runs the reference model's accuracy sweep against these
+criteria, and the README lists its figures.
 
 BF16 rounding of the output alone can reach 2^−8 of abs(o), which is why the
 criteria apply to the FP32 result and the BF16 output is checked as its exact

@@ -43,7 +43,7 @@ resident beat or into a free slot, or arriving after its job's completion.
 The invariants check that no ID serves two bursts, that the reservation count
 matches the pointers, and that a completed job has nothing outstanding.
 Deadlock detection is on, and every run must end with all three jobs
-completed. The model explores 3,256 states in well under a second.
+completed. ``make model`` explores 3,256 states of it in well under a second.
 
 What it leaves out
 ------------------
@@ -145,14 +145,14 @@ Decisions it forced
 - The early hand-back is safe only while the V line is shorter than the
   distance between a slot's K read and its next hand-back. With a V line of
   five pending reads (``V_LAG`` set to 5, one more than ``ROB_BEATS`` less
-  ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous
-  round is still unread. The span counts as resident, it is handed back and reserved again,
-  and the late V beat of the round in between returns into a slot that a newer
-  burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (27) are ahead of
-  the V line and a slot is handed back at least 448 reads after it was read,
-  so the shipped sizes hold this with room. ``hh_kvf_slot_chk`` checks the
-  rule when it is elaborated and checks at every hand-back that both beats of
-  the slot's newest reservation are in.
+  ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous round
+  is still unread. The span counts as resident, it is handed back and reserved
+  again, and the late V beat of the round in between returns into a slot that
+  a newer burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (27) are
+  ahead of the V line and a slot is handed back at least 448 reads after it
+  was read, so the shipped sizes hold this with room. ``hh_kvf_slot_chk``
+  checks the rule when it is elaborated and checks at every hand-back that
+  both beats of the slot's newest reservation are in.
 - A full write queue never stalls the gate for good, because a queued beat
   waits for its own slot only. Every slot that the gate reads before that one
   was handed back resident or has been read already, and the model finds no
