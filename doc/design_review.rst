@@ -32,8 +32,9 @@ carries every row that is not yet covered.
        range of x holds the whole band from the drop threshold to 11, so
        clipping only selects a take or a drop.
      - ``dr1_substream``, ``dr1_merge`` and ``score_steps`` (top level,
-       against the model), ``wgt_unit`` (steps past both bounds), and the
-       directed cases of ``make accuracy`` against float64
+       bit-exact against the model), ``wgt_unit`` (steps past both bounds),
+       and ``make test-model``, which holds the model's results of the same
+       scenarios against float64 attention
      - passes
    * - DR-2
      - One key per cycle needs a 1,024-bit write and read per port per cycle.
