@@ -4,9 +4,8 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // DECODED ELEMENT
-// value = (-1)^sign * mag * 2^exp, with exp a two's-complement integer.
-// FP8 E4M3: mag = {e != 0, m[2:0]}, exp = max(e, 1) - 10.
-// INT8: mag = abs(x), exp = 0. BF16: mag = {e != 0, m[6:0]}, exp = max(e, 1) - 134.
+// The value is (-1)^sign * mag * 2^exp, with mag holding the significand as an integer.
+// The exponent is max(e, 1) - 10 for FP8 E4M3 and max(e, 1) - 134 for BF16.
 localparam DEC_MAG_W = 8;
 localparam DEC_EXP_W = 9;
 localparam DEC_W = 1 + DEC_EXP_W + DEC_MAG_W;
@@ -20,7 +19,7 @@ localparam [31:0] FP32_MAX_NEG = 32'hFF7F_FFFF;
 localparam [31:0] FP32_ONE = 32'h3F80_0000;
 localparam [15:0] BF16_CANON_NAN = 16'h7FC0;
 
-// PIPELINE OF THE SHARED FP32 PIECES
+// SHARED FP32 PIPELINES
 localparam FP32_MUL_LAT = 2;  // hh_fp32_mul
 localparam FP32_MUL_SPLIT_LAT = 3;  // hh_fp32_mul with PRODUCT_STAGES = 2
 localparam FP32_ADD_LAT = 2;  // hh_fp32_add

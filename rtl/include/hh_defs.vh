@@ -1,6 +1,7 @@
 // Engine-wide sizes, codes and port widths.
-// Included inside a module body, never at file scope, and without guards,
-// because a guard macro would hide the localparams from the next module.
+
+// Include inside a module body and without a guard, because a guard macro would
+// hide the localparams from the next module.
 
 // Each module uses a subset of these constants.
 /* verilator lint_off UNUSEDPARAM */
@@ -75,7 +76,7 @@ localparam [SMODE_W-1:0] SMODE_NONE = 2'd0;  // BF16 cache only
 localparam [SMODE_W-1:0] SMODE_HEAD = 2'd1;
 localparam [SMODE_W-1:0] SMODE_TOKEN = 2'd2;
 
-// HEAD DIMENSION AND PAGE SIZE CODES
+// HEAD DIMENSION AND PAGE CODES
 localparam HD_W = 2;
 localparam [HD_W-1:0] HD_64 = 2'd0;
 localparam [HD_W-1:0] HD_128 = 2'd1;
@@ -122,14 +123,13 @@ localparam [SUBCODE_W-1:0] MAL_SCALE_STRIDE = 8'd15;
 localparam [SUBCODE_W-1:0] MAL_RESERVED = 8'd16;
 
 // STREAM ITEM KINDS
-// Every stream from hh_bt onwards carries its markers in order with its data.
 localparam KIND_W = 2;
 localparam [KIND_W-1:0] KIND_DATA = 2'd0;  // page, key, score or weight
 localparam [KIND_W-1:0] KIND_START = 2'd1;  // row-group pass start
 localparam [KIND_W-1:0] KIND_END = 2'd2;  // row-group pass end
 localparam [KIND_W-1:0] KIND_JOB_END = 2'd3;
 
-// PORT GUARD MODES (hh_cmd to the guards)
+// PORT GUARD MODES
 localparam [1:0] PORT_OFF = 2'd0;  // reset: nothing accepted, nothing issued
 localparam [1:0] PORT_QUIET = 2'd1;  // after reset: every response taken and dropped
 localparam [1:0] PORT_LIVE = 2'd2;

@@ -1,5 +1,4 @@
-// Descriptor and completion-entry fields, as bit positions in the memory image.
-// The descriptor is 64 bytes (two M-port beats), byte 0 in bits [7:0].
+// Descriptor and completion-entry fields, as bit positions with byte 0 in bits [7:0].
 
 // Each module uses a subset of these constants.
 /* verilator lint_off UNUSEDPARAM */

@@ -1,5 +1,4 @@
-// Fixed latencies of the datapath, from the entry gate to hh_out.
-// Each unit meets its own figure exactly, and a bound checker holds it to it.
+// Fixed datapath latencies from the entry gate to hh_out.
 
 // Each module uses a subset of these constants.
 /* verilator lint_off UNUSEDPARAM */
@@ -10,11 +9,9 @@ localparam DEQ_V_LAT = 3;  // kvf_v_* to deq_v_*
 localparam SCORE_LAT = 13;  // deq_k_* of a key's last chunk to score_*
 localparam WGT_LAT = 12;  // score_* to wgt_* of the same key
 
-// V of a key leaves hh_kvf this many cycles after the key's last K chunk, so
-// that its first V chunk meets the key's weight item at hh_out.
+// Delay V so that its first chunk meets the key's weight item at hh_out.
 localparam V_DELAY = DEQ_K_LAT + SCORE_LAT + WGT_LAT - DEQ_V_LAT;
 
-// An hh_out operation issued in cycle t may read a word written by an
-// operation issued in cycle t - OUT_OP_LAT or earlier.
+// An operation may read a word written OUT_OP_LAT or more cycles earlier.
 localparam OUT_OP_LAT = 4;
 /* verilator lint_on UNUSEDPARAM */

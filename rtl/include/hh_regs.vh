@@ -63,8 +63,8 @@ localparam IRQ_CWERR_BIT = 2;  // a completion write was answered with an error
 localparam IRQ_IDLE_BIT = 3;  // quiesce reached idle
 localparam IRQ_BITS = 4;
 
-// RING SIZES ARE LOG2 OF ENTRIES
+// RING SIZES
 localparam RING_LOG2_MIN = 1;
 localparam RING_LOG2_MAX = 15;
-localparam RING_IDX_W = 16;  // free-running index; slot = index mod ring size
+localparam RING_IDX_W = 16;  // free-running, slot is index mod ring size
 /* verilator lint_on UNUSEDPARAM */

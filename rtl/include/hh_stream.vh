@@ -1,12 +1,13 @@
 // Packed records passed between units.
-// Include after hh_defs.vh, in a module that has the NUM_ROWS parameter.
+
+// Include after hh_defs.vh in a module with a NUM_ROWS parameter.
 
 // Each module uses a subset of these constants.
 /* verilator lint_off UNUSEDPARAM */
 
 // JOB (hh_cmd to hh_seq)
-// A rejected job keeps only its tag and reject bit meaningful.
-// For decode and partition jobs J_QPOS holds len - 1 (0 when len is 0).
+// Only the tag and reject bit of a rejected job are valid. Decode and partition
+// jobs carry len - 1 in J_QPOS (0 when len is 0).
 localparam J_TAG_LSB = 0;
 localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
 localparam J_TYPE_LSB = J_REJECT_BIT + 1;
@@ -33,9 +34,8 @@ localparam J_AUX_ADDR_LSB = J_OUT_ADDR_LSB + ADDR_W;
 localparam JOB_W = J_AUX_ADDR_LSB + ADDR_W;
 
 // WALK REQUEST (hh_seq to hh_bt)
-// KIND_DATA walks pages W_PFIRST to W_PLAST for keys W_KFIRST to W_KLAST,
-// framed by START and END. W_EMPTY gives START and END with no page.
-// KIND_JOB_END asks for the job-end marker once the tag has no read outstanding.
+// W_EMPTY asks for START and END with no page between them. KIND_JOB_END waits
+// until the tag has no read outstanding.
 localparam W_KIND_LSB = 0;
 localparam W_TAG_LSB = W_KIND_LSB + KIND_W;
 localparam W_EMPTY_BIT = W_TAG_LSB + TAG_W;
@@ -48,8 +48,7 @@ localparam W_KLAST_LSB = W_KFIRST_LSB + POS_W;
 localparam WALK_W = W_KLAST_LSB + POS_W;
 
 // CHECKED PAGE (hh_bt to hh_kvf)
-// A page entry names the tokens PG_TFIRST to PG_TLAST of the page, the first
-// of which is key position PG_KPOS. Markers carry only kind and tag.
+// Markers carry only their kind and tag.
 localparam TOFF_W = 6;  // token offset within a page
 localparam PG_KIND_LSB = 0;
 localparam PG_TAG_LSB = PG_KIND_LSB + KIND_W;
@@ -59,14 +58,9 @@ localparam PG_TLAST_LSB = PG_TFIRST_LSB + TOFF_W;
 localparam PG_KPOS_LSB = PG_TLAST_LSB + TOFF_W;
 localparam PAGE_ENTRY_W = PG_KPOS_LSB + POS_W;
 
-// ROW-GROUP PASS RECORD (hh_seq to every consumer)
-// One record per pass, which is one row group (one KV head) over one
-// partition. Row r of the pass reads queries at R_QADDR + r * d * 2 and
-// writes at R_OADDR + r * d * 2, or its partial state at
-// R_OADDR + r * PSREC_BYTES for a partition job. A merge pass reads the
-// state of partition p, row r at R_AUX + p * R_PSTRIDE + r * PSREC_BYTES.
-// R_AUX of a per-head-scale pass is the scale-table entry of its KV head.
-// Row r attends keys R_LO[r] to R_HI[r], both inclusive; lo > hi is empty.
+// ROW-GROUP PASS RECORD (hh_seq to consumers)
+// Row r attends keys R_LO[r] to R_HI[r] inclusive, and none when lo > hi. R_AUX holds
+// the partial-state base of a merge pass and the scale-table entry of a per-head-scale pass.
 localparam R_TAG_LSB = 0;
 localparam R_TYPE_LSB = R_TAG_LSB + TAG_W;
 localparam R_DTYPE_LSB = R_TYPE_LSB + JOB_TYPE_W;
@@ -95,13 +89,13 @@ localparam R_PSTRIDE_W = 32;
 localparam REC_W = R_PSTRIDE_LSB + R_PSTRIDE_W;
 
 // PARTIAL-STATE RECORD
-// One 32-byte header beat (s, ln w, flags) followed by d FP32 output words.
+// A 32-byte header beat (s, ln w, flags) precedes the d FP32 output words.
 localparam PSH_S_LSB = 0;
 localparam PSH_LNW_LSB = 32;
 localparam PSH_EMPTY_BIT = 64;
 localparam PSH_POISON_BIT = 65;
 
-// WEIGHT ITEM OPERATIONS (hh_wgt to hh_out), one per row
+// WEIGHT ITEM OPERATIONS
 localparam OP_W = 3;
 localparam [OP_W-1:0] OP_HOLD = 3'd0;  // no change, no arithmetic on V
 localparam [OP_W-1:0] OP_UPDATE = 3'd1;  // o[sub] = o[sub] * (1 - w) + v * (w * v_scale)
@@ -109,7 +103,7 @@ localparam [OP_W-1:0] OP_TAKE = 3'd2;  // o[sub] = v * v_scale
 localparam [OP_W-1:0] OP_SCALE = 3'd3;  // o[sub_b] = o[sub_b] * w
 localparam [OP_W-1:0] OP_MERGE = 3'd4;  // o[sub] = o[sub] * (1 - w) + o[sub_b]
 localparam [OP_W-1:0] OP_COPY = 3'd5;  // o[sub] = o[sub_b]
-// On an END item the op field of a row carries its final flags instead.
+// An END item carries the final flags of a row in its op field.
 localparam FIN_EMPTY_BIT = 0;
 localparam FIN_POISON_BIT = 1;
 
