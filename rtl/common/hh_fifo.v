@@ -1,4 +1,4 @@
-// Synchronous FIFO in flops with valid/ready on both sides.
+// Synchronous FIFO in flops.
 module hh_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4
@@ -58,7 +58,7 @@ module hh_fifo #(
   end
 
   // STORAGE
-  // Data flops are not reset; the count guards every read.
+  // Data flops are not reset because the count guards every read.
   always @(posedge clk) begin
     if (push) begin
       mem_q[wr_ptr_q] <= in_data;

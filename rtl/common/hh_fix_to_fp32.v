@@ -1,4 +1,4 @@
-// Exact FP32 value of an unsigned fixed-point weight v * 2^-24, with v at most 2^24.
+// Exact FP32 value of the fixed-point weight v * 2^-24.
 module hh_fix_to_fp32 (
     input  [24:0] v,
     output [31:0] f

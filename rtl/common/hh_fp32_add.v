@@ -1,4 +1,4 @@
-// FP32 adder in two or three stages, rounded as R32 of the arithmetic specification.
+// FP32 adder with R32 rounding.
 module hh_fp32_add #(
     parameter STAGES = 2  // 3 registers the ordering ahead of the alignment
 ) (
@@ -29,7 +29,7 @@ module hh_fp32_add #(
   wire a_special = (a[30:23] == 8'hFF);
   wire b_special = (b[30:23] == 8'hFF);
 
-  // A flushed operand is a true zero, so it always loses the ordering.
+  // A flushed operand counts as zero and always loses the ordering.
   wire [30:0] a_mag = a_zero ? 31'd0 : a[30:0];
   wire [30:0] b_mag = b_zero ? 31'd0 : b[30:0];
   wire swap = (b_mag > a_mag);

@@ -1,4 +1,4 @@
-// FP32 multiplier in two or three stages, rounded as R32 of the arithmetic specification.
+// FP32 multiplier with R32 rounding.
 module hh_fp32_mul #(
     parameter PRODUCT_STAGES = 1  // 2 splits the significand product over two stages
 ) (
@@ -31,7 +31,7 @@ module hh_fp32_mul #(
 
   generate
     if (PRODUCT_STAGES == 2) begin : g_split
-      // Two 24 x 12 products leave room for a wide fanout of either operand.
+      // Split the product into two 24 x 12 halves to leave timing room for operand fanout.
       reg [ PART_W-1:0] low_s1;
       reg [ PART_W-1:0] high_s1;
       reg [FLAGS_W-1:0] flags_s1;

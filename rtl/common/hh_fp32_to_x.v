@@ -1,4 +1,4 @@
-// Conversion of an FP32 score difference to format X, rounded to nearest even and limited to 128.
+// FP32 score difference to format X, saturating at 128.
 module hh_fp32_to_x (
     input  [31:0] f,
     output [33:0] x
@@ -18,14 +18,14 @@ module hh_fp32_to_x (
   wire [ 2:0] lshift = exponent[2:0] - EXP_HALF[2:0];
   wire [30:0] mag_left = {7'd0, mant} << lshift;
 
-  // RIGHT SHIFT WITH GUARD AND STICKY
+  // ROUNDED RIGHT SHIFT
   wire [ 7:0] rdist = EXP_HALF - exponent;
   wire [ 4:0] rshift = (rdist > MAX_RSHIFT) ? 5'd26 : rdist[4:0];
   wire [49:0] wide = {mant, 26'd0} >> rshift;
   wire        round_up = !left && wide[25] && ((|wide[24:0]) || wide[26]);
   wire [30:0] mag = left ? mag_left : {7'd0, wide[49:26]};
 
-  // SIGN, ROUNDING AND NEGATION IN ONE ADDER
+  // ROUND AND NEGATE
   wire [33:0] operand = f[31] ? ~{3'd0, mag} : {3'd0, mag};
   wire        carry_in = f[31] ? !round_up : round_up;
   wire [33:0] value = operand + {33'd0, carry_in};

@@ -1,4 +1,4 @@
-// One-port RAM wrapper: flops up to 4,096 bits, fakeram7_64x256 tiles above.
+// One-port RAM in flops up to 4,096 bits and in fakeram7_64x256 tiles above.
 module hh_ram_sp #(
     parameter DEPTH = 64,
     parameter WIDTH = 256
@@ -83,7 +83,7 @@ module hh_ram_sp #(
         reg [WIDTH-1:0] rdata_sel;
         integer i;
 
-        // Read-data select follows the address of the last read, one cycle late like the macro.
+        // Register the row select so that read data lags the address like the macro.
         always @(posedge clk) begin
           if (ce && !we) begin
             row_sel_q <= row_sel;

@@ -1,4 +1,4 @@
-// Read-port guard: holds the port closed in reset and drains it in the quiet interval.
+// Read-port guard for reset and the quiet interval.
 module hh_rd_guard #(
     parameter ID_W   = 5,
     parameter DATA_W = 1024

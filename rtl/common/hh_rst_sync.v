@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion, release on the second clock edge.
+// Reset synchronizer with asynchronous assertion and two-flop release.
 module hh_rst_sync (
     input  clk,
     input  rst_in_n,

@@ -1,5 +1,6 @@
-// Sigmoid, log-sigmoid and exponential-tail values of x, two cycles after x.
-// Rounded-away low bits and bits beyond the range of x in the tail are dropped.
+// Sigmoid, log-sigmoid and exponential tail of x.
+
+// Low bits lost to rounding and tail bits beyond the range of x stay unused.
 /* verilator lint_off UNUSEDSIGNAL */
 module hh_wfunc (
     input         clk,
@@ -17,7 +18,7 @@ module hh_wfunc (
   localparam [13:0] SEG_OFFSET = 14'd96;
   localparam [20:0] LOG2E = 21'd1512775;
 
-  // STAGE A: SEGMENT LOOKUP AND EXPONENT PRODUCT
+  // STAGE A: SEGMENT LOOKUP
   wire [13:0] seg_full = x[33:20] + SEG_OFFSET;
   wire [23:0] sig_base;
   wire [15:0] sig_slope;
@@ -51,9 +52,9 @@ module hh_wfunc (
     t_s1         <= t_prod[41:20];
   end
 
-  // STAGE B: SLOPE PRODUCTS AND 2^f SEGMENTS
-  // The second power of two takes t2 = 2 t - 2^16, whose fraction is t[14:0]
-  // shifted up by one and whose integer part is (t >> 15) - 1.
+  // STAGE B: SLOPE PRODUCTS
+  // The second power of two uses t2 = 2t - 2^16, whose fraction is t[14:0] << 1
+  // and whose integer part is (t >> 15) - 1.
   wire [23:0] exp2_base;
   wire [15:0] exp2_slope;
   wire [23:0] exp2_base2;
@@ -96,7 +97,7 @@ module hh_wfunc (
     n2_s2         <= t_s1[21:15] - 7'd1;
   end
 
-  // STAGE C: SUMS AND THE ROUNDED TAIL WEIGHT
+  // STAGE C: SUMS AND TAIL
   wire [32:0] sig_step = {1'b0, sig_prod_s2} + 33'h0000_2000;
   wire [32:0] lns_step = {1'b0, lns_prod_s2} + 33'h0000_0800;
   wire [26:0] exp2_step = {1'b0, exp2_prod_s2} + 27'h80;
@@ -105,7 +106,7 @@ module hh_wfunc (
   assign lns_y = lns_base_s2 + {11'd0, lns_step[32:12]};
   wire [23:0] tail_m = exp2_base_s2 + {6'd0, exp2_step[25:8]};
 
-  // The shift is -(n + 1), which is the complement of n.
+  // Shift by -(n + 1)
   wire [ 5:0] shift = ~n_s2;
   wire [47:0] m_wide = {tail_m, 24'd0} >> shift;
   wire        round_up = m_wide[23] && ((|m_wide[22:0]) || m_wide[24]);
@@ -114,7 +115,7 @@ module hh_wfunc (
   assign tail_n = n_s2;
   assign tail_r = m_wide[39:24] + {15'd0, round_up};
 
-  // The shift is at least 18, so Q keeps six bits.
+  // Q needs only six bits because the shift is at least 18.
   wire [26:0] exp2_step2 = {1'b0, exp2_prod2_s2} + 27'h80;
   wire [23:0] tail_m2 = exp2_base2_s2 + {6'd0, exp2_step2[25:8]};
   wire [ 6:0] shift2 = ~n2_s2;

@@ -1,4 +1,4 @@
-// Write-port guard: holds the port closed in reset and drains responses in the quiet interval.
+// Write-port guard for reset and the quiet interval.
 module hh_wr_guard #(
     parameter ID_W   = 3,
     parameter DATA_W = 256
