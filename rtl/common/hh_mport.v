@@ -1,4 +1,4 @@
-// M-port arbiter for five read clients and two writers on one AXI4 manager.
+// M-port arbiter for five readers and two writers.
 module hh_mport (
     clk,
     rst_n,
@@ -214,8 +214,7 @@ module hh_mport (
   output [OUTST_W-1:0] mp_outst_rd;
   output [OUTST_W-1:0] mp_outst_wr;
 
-  // Queue counts are left to the checker, because each queue's ready already
-  // gates its writer.
+  // The queue counts stay unused here because each queue's ready already gates its writer.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OUT_CNT_W-1:0] ar_count;
   wire [OUT_CNT_W-1:0] aw_count;
@@ -224,8 +223,8 @@ module hh_mport (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // READ REQUEST SLOTS
-  // Each client hands its request to a slot of its own, so every ready seen
-  // by a client comes from a flop. A client can issue every other cycle.
+  // Every client ready comes from the client's own slot flop, which limits a client
+  // to one request every other cycle.
   wire [NUM_RD-1:0] rd_arvalid;
   wire [ADDR_W-1:0] rd_araddr[0:NUM_RD-1];
   wire [AXI_LEN_W-1:0] rd_arlen[0:NUM_RD-1];
@@ -282,7 +281,7 @@ module hh_mport (
   // AR ARBITER
   reg [RD_SEL_W-1:0] ar_last_q;
 
-  // Requests above the last winner go first, then the lowest request.
+  // Round-robin from the last winner
   reg [NUM_RD-1:0] ar_above;
   reg [RD_SEL_W-1:0] ar_sel;
   integer i;
@@ -333,8 +332,8 @@ module hh_mport (
     endcase
   end
 
-  // A two-entry queue holds granted requests, so that no client ready
-  // depends on the interconnect's ARREADY in the same cycle.
+  // Granted requests wait in a two-entry queue so that no client ready depends on
+  // ARREADY in the same cycle.
   wire ar_in_ready;
   wire ar_take = ar_in_ready && ar_any;
   assign ar_grant = ar_take ? (RD_ONE << ar_sel) : {NUM_RD{1'b0}};
@@ -420,8 +419,8 @@ module hh_mport (
   assign mp_kvf_rlast  = r_last_s1;
 
   // AW ARBITER
-  // A granted burst's writer enters the W order queue at once, so that W can
-  // lead AW on the bus, which AXI4 allows and some subordinates wait for.
+  // Queue the writer for W at the AW grant, because AXI4 lets W lead AW and some
+  // subordinates wait for it.
   reg aw_last_mrg_q;
   wire aw_in_ready;
   wire [AR_W-1:0] aw_head;
@@ -430,7 +429,7 @@ module hh_mport (
   wire wq_valid;
   wire wq_mrg;
 
-  // Write requests wait in one slot per writer, like reads.
+  // One request slot per writer
   reg aw_cmd_q;
   reg aw_mrg_q;
   reg [ADDR_W-1:0] aw_cmd_addr_q;
@@ -504,7 +503,6 @@ module hh_mport (
   assign mp_awid   = aw_head[ADDR_W+AXI_LEN_W+:M_ID_W];
 
   // W ORDER
-  // W beats pass through a two-entry queue for the same reason as AR and AW.
   wire w_in_valid = wq_valid && (wq_mrg ? mrg_m_wvalid : cmd_m_wvalid);
   wire w_in_last = wq_mrg ? mrg_m_wlast : cmd_m_wlast;
   wire w_in_ready;
@@ -574,8 +572,7 @@ module hh_mport (
   assign mp_mrg_bresp  = b_resp_s1;
 
   // OUTSTANDING COUNTS
-  // A request counts from its AR or AW handshake until its last response has
-  // been delivered to the client.
+  // A request counts until its last response reaches the client.
   reg [OUTST_W-1:0] outst_rd_q;
   reg [OUTST_W-1:0] outst_wr_q;
 
