@@ -1,4 +1,4 @@
-// Command unit with the registers, descriptor ring, job tags, completions and port modes.
+// Command unit with the registers, job tags and completion ring.
 module hh_cmd #(
     parameter NUM_ROWS = 8
 ) (
@@ -103,7 +103,7 @@ module hh_cmd #(
   input axl_wvalid;
   output axl_wready;
   input [AXL_DATA_W-1:0] axl_wdata;
-  // Every register write writes the whole register, so WSTRB is ignored.
+  // Register writes are whole words, so WSTRB is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   input [AXL_DATA_W/8-1:0] axl_wstrb;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -184,8 +184,8 @@ module hh_cmd #(
   input [15:0] mp_outst_wr;
 
   // PORT MODES
-  // The ports are quiet from the first cycle out of reset, so the mode is
-  // gated by the synchronized reset itself. Live follows QUIET_CYCLES later.
+  // The mode is gated by the synchronized reset itself so that the ports are quiet
+  // from the first cycle out of reset.
   reg live_q;
   reg [QUIET_W-1:0] quiet_count_q;
 

@@ -1,4 +1,4 @@
-// Completion-ring writer that advances the producer index after each write response.
+// Completion-ring writer.
 module hh_cmd_cmpl (
     clk,
     rst_n,
@@ -111,8 +111,8 @@ module hh_cmd_cmpl (
   endfunction
 
   // RING SPACE
-  // Entries in flight count against the ring, so a slot is never written
-  // before software has released it.
+  // Entries in flight count against the ring to avoid writing a slot that software
+  // has not released.
   reg [RING_IDX_W-1:0] prod_q;
   reg [RING_IDX_W-1:0] issue_idx_q;
   reg [INFLIGHT_W-1:0] inflight_q;
@@ -123,8 +123,7 @@ module hh_cmd_cmpl (
   wire [RING_IDX_W-1:0] used = prod_q - regs_cring_cons;
   wire [RING_IDX_W-1:0] claimed = issue_idx_q - regs_cring_cons;
 
-  // The watchdog reads room a cycle late, which keeps the ring compare off its
-  // counter's path.
+  // The watchdog reads room a cycle late to keep the ring compare off its counter's path.
   reg room_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -191,8 +190,6 @@ module hh_cmd_cmpl (
   assign cmd_m_wlast   = 1'b1;
 
   // RETIRE
-  // Write responses on the one ID return in issue order, so each belongs to
-  // the oldest job.
   reg [31:0] jobs_done_q;
   reg [31:0] jobs_failed_q;
 
@@ -228,7 +225,7 @@ module hh_cmd_cmpl (
 
   assign cmpl_retire = retire;
   assign cmpl_prod = prod_q;
-  // The register block keeps the first of these, see IRQ_STATUS.CWERR.
+  // Latched by the register block
   assign cmpl_cwerr_index = prod_q;
   assign cmpl_cwerr_word0 = retire_entry[31:0];
   assign cmpl_cwerr_word1 = retire_entry[63:32];

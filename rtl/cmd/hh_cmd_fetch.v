@@ -1,4 +1,4 @@
-// Descriptor prefetch from the ring into a small FIFO ahead of parse.
+// Descriptor prefetch from the ring.
 module hh_cmd_fetch (
     clk,
     rst_n,
@@ -72,7 +72,6 @@ module hh_cmd_fetch (
   output fetch_busy;
 
   // RING WINDOW
-  // Slot mask of the ring and the bound on reads past the tail.
   reg [RING_IDX_W-1:0] next_q;  // next index to request
   reg [RING_IDX_W-1:0] tail_q;  // next index to arrive
   reg [CREDIT_W-1:0] credits_q;
@@ -91,8 +90,8 @@ module hh_cmd_fetch (
   wire ar_load = may_fetch && !ar_valid_q;
   wire [ADDR_W-1:0] slot_offset = {{(ADDR_W - RING_IDX_W) {1'b0}}, next_q & slot_mask} << DESC_SHIFT;
 
-  // A request is raised only from an idle AR register, so the address and
-  // the window check never see the same index twice.
+  // Raise a request only from an idle AR register so that the window check never
+  // sees an index twice.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
@@ -145,12 +144,11 @@ module hh_cmd_fetch (
   end
 
   // DESCRIPTOR FIFO
-  // Credits cover the FIFO and every request in flight, so a push always finds room.
   wire [ENTRY_W-1:0] push_entry = {tail_q, rderr_q || r_error, mp_cmd_rdata, low_q};
   wire [ENTRY_W-1:0] pop_entry;
   wire pop = fetch_valid && parse_ready;
   wire issue = cmd_m_arvalid && mp_cmd_arready;
-  // The credits bound the FIFO, so its ready and count are left to the checker.
+  // Credits cover the FIFO and every request in flight, so its ready and count stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire fifo_in_ready;
   wire [2:0] fifo_count;

@@ -1,4 +1,4 @@
-// Job tags with in-order dispatch, fences, fault codes, the abort vector and the watchdog.
+// Job tags, dispatch order, fault codes and the watchdog.
 module hh_cmd_jobs #(
     parameter NUM_ROWS = 8
 ) (
@@ -128,8 +128,7 @@ module hh_cmd_jobs #(
   reg [TAG_W-1:0] oldest_q;
 
   // DISPATCH
-  // A fenced job waits until every earlier job has retired. A rejected job
-  // never waits, because it issues no read.
+  // A rejected job skips the fence because it issues no read.
   reg job_valid_q;
   reg [JOB_W-1:0] job_q;
 
@@ -164,8 +163,7 @@ module hh_cmd_jobs #(
   assign cmd_job = job_q;
 
   // WATCHDOG
-  // Only the oldest job is charged, until its done report arrives, and only
-  // while the completion ring has room.
+  // Only the oldest job is charged, and only while the completion ring has room.
   reg [31:0] wdog_count_q;
   reg wdog_fired_q;
 
@@ -193,8 +191,8 @@ module hh_cmd_jobs #(
   end
 
   // FAULT AND DONE CAPTURE
-  // Faults and job-done reports are registered together, so a fault that
-  // arrives with its job's done report still lands before the entry is formed.
+  // Faults and done reports are registered together so that a fault arriving with
+  // its job's done report still lands in the entry.
   reg [NUM_SRC-1:0] fault_valid_s1;
   reg [TAG_W-1:0] fault_tag_s1[0:NUM_SRC-1];
   reg [CODE_W-1:0] fault_code_s1[0:NUM_SRC-1];
@@ -231,7 +229,7 @@ module hh_cmd_jobs #(
 
   assign cmd_done_ready = 1'b1;
 
-  // Lowest code among the faults of each tag in one cycle.
+  // Lowest fault code per tag
   reg [NUM_TAGS-1:0] fault_hit;
   reg [CODE_W-1:0] fault_low[0:NUM_TAGS-1];
   integer t;

@@ -1,4 +1,4 @@
-// Two-stage descriptor check and decode into the job record.
+// Two-stage descriptor check and decode.
 module hh_cmd_parse #(
     parameter NUM_ROWS = 8
 ) (
@@ -95,7 +95,6 @@ module hh_cmd_parse #(
   wire is_merge = (opcode == {1'b0, JOB_MERGE});
 
   // STAGE 1 CHECKS
-  // Merge jobs skip every check on a field they ignore.
   reg [TOKENS_W-1:0] max_tokens;
   always @(*) begin
     case (group)
@@ -130,7 +129,6 @@ module hh_cmd_parse #(
       ((!is_merge && (part_pages == {PART_W{1'b0}})) || (part_count == {PART_W{1'b0}}) ||
       part_over);
 
-  // Other jobs read AUX_ADDR only for per-head scales.
   wire aux_used = is_merge || (smode == SMODE_HEAD);
   wire bad_align = (!is_merge && (bt_addr[ALIGN_BT-1:0] != {ALIGN_BT{1'b0}})) ||
       (aux_used && (aux_addr[ALIGN_AUX-1:0] != {ALIGN_AUX{1'b0}})) ||
@@ -158,8 +156,8 @@ module hh_cmd_parse #(
   wire [POS_W-1:0] job_qpos = is_prefill ? qpos : (is_merge ? {POS_W{1'b0}} : last_pos);
 
   // REGION ENDS
-  // Every region a job uses must end below 2^48. Stage 1 forms the room left
-  // above each base and the factors of each length, stage 2 the lengths.
+  // Every region must end below 2^48. Stage 1 forms the room above each base and
+  // stage 2 the lengths.
   wire [ADDR_W:0] room_bt = {1'b1, {ADDR_W{1'b0}}} - {1'b0, bt_addr[ADDR_W-1:0]};
   wire [ADDR_W:0] room_q = {1'b1, {ADDR_W{1'b0}}} - {1'b0, q_addr[ADDR_W-1:0]};
   wire [ADDR_W:0] room_out = {1'b1, {ADDR_W{1'b0}}} - {1'b0, out_addr[ADDR_W-1:0]};
@@ -168,7 +166,7 @@ module hh_cmd_parse #(
   wire [POS_W:0] bt_entries = length_up >> ps_log2;
   wire [7:0] rows_per_head = tokens * group;
   wire [14:0] rows_all = rows_per_head * kv_heads;
-  // Both terms feed one carry-save tree, which is faster than adding first.
+  // Both products feed one carry-save tree, which is faster than adding them first.
   wire [23:0] ps_records = part_first * kv_heads + part_count * kv_heads;  // of 8 rows each
 
   // STAGE 1 REGISTERS
@@ -206,7 +204,7 @@ module hh_cmd_parse #(
   wire advance = !parse_valid || jobs_ready;
   assign parse_ready = advance;
 
-  // Job record without its tag, which is set at dispatch.
+  // Job record without the tag
   wire [JOB_W-1:0] job_fields;
   assign job_fields[J_TAG_LSB+:TAG_W] = {TAG_W{1'b0}};
   assign job_fields[J_REJECT_BIT] = 1'b0;
@@ -284,8 +282,7 @@ module hh_cmd_parse #(
   end
 
   // STAGE 2 CHECKS
-  // A partial-state record is 32 + 4 d bytes, so eight of them are
-  // 2^8 + 2^(5 + log2 d) bytes, and row data is 2 d bytes a row.
+  // Eight partial-state records take 2^8 + 2^(5 + log2 d) bytes, and a row of data 2 d bytes.
   localparam [SHIFT_W-1:0] REC_LOG2 = 5;
   localparam [ADDR_W:0] AUX_TABLE_BYTES = 512;  // 64 heads of K and V scales
 
@@ -315,7 +312,7 @@ module hh_cmd_parse #(
     early_s1
   };
 
-  // First failing check in sub-code order.
+  // First failing check
   reg [SUBCODE_W-1:0] first_failed;
   integer i;
   always @(*) begin

@@ -1,4 +1,4 @@
-// AXI4-Lite register block with the interrupt status and enables.
+// AXI4-Lite register block.
 module hh_cmd_regs (
     clk,
     rst_n,
@@ -146,7 +146,6 @@ module hh_cmd_regs (
   reg quiesced_q;
 
   // WRITE CHANNELS
-  // AW and W are held separately, so either may come first.
   reg aw_have_q;
   reg [AXL_ADDR_W-1:0] aw_addr_q;
   reg w_have_q;
@@ -154,8 +153,8 @@ module hh_cmd_regs (
   reg b_valid_q;
   reg [1:0] b_resp_q;
 
-  // The register port is live from the first cycle after reset, so its
-  // readies are gated by the synchronized reset itself rather than a flop.
+  // Gate the readies with the synchronized reset so that the port is live from the
+  // first cycle after reset.
   assign axl_awready = rst_n && !aw_have_q;
   assign axl_wready  = rst_n && !w_have_q;
 
@@ -295,9 +294,8 @@ module hh_cmd_regs (
   assign irq = |(irq_status_q & irq_enable_q);
 
   // COMPLETION-WRITE ERRORS
-  // The first error is kept until software clears IRQ_STATUS.CWERR, so a
-  // later one cannot hide it. An error in the cycle of that clear is the
-  // first of the next round. Every error is counted.
+  // The first error is held until IRQ_STATUS.CWERR is cleared, and an error in the
+  // cycle of the clear starts the next round.
   reg [RING_IDX_W-1:0] cwerr_index_q;
   reg [31:0] cwerr_word0_q;
   reg [31:0] cwerr_word1_q;
