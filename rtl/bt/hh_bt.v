@@ -1,4 +1,4 @@
-// Block-table walker with pool bounds check and the prefetch buffer of checked pages.
+// Block-table walker with the pool check and page prefetch buffer.
 module hh_bt #(
     /* verilator lint_off UNUSEDPARAM */
     // Only sizes the pass-record fields of the stream include file.
@@ -72,7 +72,7 @@ module hh_bt #(
   localparam BTC_LAST_LSB = BTC_FIRST_LSB + 3;
   localparam BTC_W = BTC_LAST_LSB + 3;
 
-  // Walk fields kept for the unpacker
+  // Walk fields for the unpacker
   localparam BTI_PFIRST_LSB = 0;
   localparam BTI_PLAST_LSB = BTI_PFIRST_LSB + PIDX_W;
   localparam BTI_KFIRST_LSB = BTI_PLAST_LSB + PIDX_W;
@@ -173,7 +173,7 @@ module hh_bt #(
   assign bt_plan_info[BTI_PS_LSB+:PS_W] = bt_plan_ps;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Queue fill levels are not needed: room and reservations are tracked on their own.
+  // The fill levels stay open because room and reservations are tracked separately.
   hh_fifo #(
       .WIDTH(BTC_W),
       .DEPTH(CMD_DEPTH)
@@ -205,7 +205,6 @@ module hh_bt #(
   );
 
   // R LANDING BUFFER
-  // Beats land here at any rate, room for every beat being reserved before its AR.
   wire bt_stage_valid;
   wire bt_stage_pop;
   wire [M_DATA_W-1:0] bt_stage_data;
@@ -243,8 +242,6 @@ module hh_bt #(
   );
 
   // OUTSTANDING READS PER TAG
-  // Responses come back in order on the one client ID, so the tag of each
-  // burst is queued at its AR and taken at its last beat.
   wire bt_ar_done = bt_m_arvalid && mp_bt_arready;
   wire bt_r_done = mp_bt_rvalid && mp_bt_rlast;
   wire [TAG_W-1:0] bt_flight_tag;
@@ -373,8 +370,8 @@ module hh_bt #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // OUTPUT REGISTER
-  // Pages of an aborted job are dropped here. A page already presented stays
-  // until it is taken, and hh_kvf discards it by its own abort check.
+  // Pages of an aborted job are dropped here, but a page already presented stays
+  // until it is taken, and hh_kvf discards it.
   wire [KIND_W-1:0] bt_head_kind = bt_buf_low[PG_KIND_LSB+:KIND_W];
   wire [TAG_W-1:0] bt_head_tag = bt_buf_low[PG_TAG_LSB+:TAG_W];
   wire bt_head_drop = (bt_head_kind == KIND_DATA) && cmd_abort[bt_head_tag];
@@ -404,9 +401,8 @@ module hh_bt #(
   assign bt_page = bt_page_q;
 
   // RESERVATIONS
-  // A staging beat is held from its AR until it is unpacked. A buffer slot is
-  // held from the unpacker's select stage until its entry leaves the buffer or
-  // is dropped.
+  // A staging beat is held from its AR until it is unpacked, and a buffer slot from
+  // the select stage until its entry leaves the buffer or is dropped.
   reg [ SLOT_W-1:0] bt_slot_avail_q;
   reg [STAGE_W-1:0] bt_stage_avail_q;
 

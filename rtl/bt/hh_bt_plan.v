@@ -1,4 +1,4 @@
-// Block-table walk planner that turns walk requests into read bursts and stream commands.
+// Block-table walk planner.
 module hh_bt_plan #(
     parameter NUM_ROWS = 8,
     parameter STAGE_BEATS = 16
@@ -105,11 +105,10 @@ module hh_bt_plan #(
   wire [BEAT_W-1:0] bt_first_beat = bt_walk_pfirst[PIDX_W-1:3];
   wire [BEAT_W-1:0] bt_last_beat = bt_walk_plast[PIDX_W-1:3];
 
-  // A walk stops at the job's abort or at a bad entry already seen.
+  // Stop on abort or error
   wire bt_stop = cmd_abort[bt_walk_tag] || bt_dead[bt_walk_tag];
 
   // BURST LENGTH
-  // Eight beats at most, never past the walk's last beat or a 4 KB boundary.
   wire [BEAT_W:0] bt_beats_left = {1'b0, bt_last_beat} - {1'b0, bt_beat_q} + 1'b1;
   wire [7:0] bt_beats_to_4k = 8'd128 - {1'b0, bt_addr_q[11:5]};
   reg [LEN_W-1:0] bt_calc_len;
@@ -125,8 +124,7 @@ module hh_bt_plan #(
   end
 
   // RESERVATION
-  // Every beat of a burst has a staging slot before its AR, so R never waits.
-  // The burst is cut to the free slots.
+  // Every beat gets a staging slot before its AR so that R never waits.
   reg [LEN_W-1:0] bt_issue_len;
 
   always @* begin
@@ -200,7 +198,7 @@ module hh_bt_plan #(
   end
 
   // WALK AND BURST REGISTERS
-  // Qualified by the state, so they need no reset.
+  // These are qualified by the state and need no reset.
   always @(posedge clk) begin
     if (bt_walk_take) begin
       bt_walk_q <= seq_walk;

@@ -1,4 +1,4 @@
-// Block-table unpacker that checks returned entries against the pool and rebuilds the page stream.
+// Block-table unpacker and pool check.
 module hh_bt_unpack #(
     parameter NUM_ROWS = 8
 ) (
@@ -88,9 +88,9 @@ module hh_bt_unpack #(
   reg [2:0] bt_off_q;
 
   // SELECT STAGE
-  // An item takes a buffer slot here, and gives it back at the check stage if
-  // it is dropped. The rest of a beat of a dead or aborted job is skipped in one
-  // cycle without a slot, so the next job's entries behind it are not held up.
+  // An item takes a buffer slot here and returns it at the check stage if dropped.
+  // A dead or aborted job skips the rest of its beat in one cycle without a slot to
+  // avoid holding up the next job.
   reg [NUM_TAGS-1:0] bt_dead_q;  // tag has met a bad entry or read error in this job
   wire bt_is_data = (bt_cmd_kind == KIND_DATA);
   wire bt_marker_go = bt_cmd_valid && !bt_is_data && bt_slot_ok
@@ -111,7 +111,7 @@ module hh_bt_unpack #(
   assign bt_stage_pop = bt_beat_done;
   assign bt_unpack_take = bt_marker_go || bt_entry_go;
 
-  // Key position of the first token and the token range within the page.
+  // Page key and token range
   reg [POS_W-1:0] bt_page_key;
   reg [5:0] bt_page_mask;
 
