@@ -1,4 +1,4 @@
-// Sequencer that splits jobs into passes and issues pass records and walk requests.
+// Sequencer that splits jobs into passes.
 module hh_seq #(
     parameter NUM_ROWS  = 8,
     /* verilator lint_off UNUSEDPARAM */
@@ -254,7 +254,6 @@ module hh_seq #(
   end
 
   // JOB BOUNDS S6 TO S8
-  // Union of the rows' bounds, as a min/max tree over rows with keys.
   reg [TREE_ROWS-1:0] seq_tree_ok;
   reg [TREE_ROWS*POS_W-1:0] seq_tree_lo;
   reg [TREE_ROWS*POS_W-1:0] seq_tree_hi;
@@ -364,7 +363,6 @@ module hh_seq #(
   end
 
   // PASS S10
-  // Rows and the pass range are clipped to the partition.
   reg [NUM_ROWS-1:0] seq_rok_s10;
   reg [NUM_ROWS*POS_W-1:0] seq_rlo_s10;
   reg [NUM_ROWS*POS_W-1:0] seq_rhi_s10;
@@ -408,7 +406,7 @@ module hh_seq #(
                                                            : seq_job_lo_s8;
     seq_pass_hi_s10 <= (seq_part_khi_s9 < seq_job_hi_wide) ? seq_part_khi_s9[POS_W-1:0]
                                                            : seq_job_hi_s8;
-    // Record stride 32 + 4d bytes, eight rows: idx * 256 + idx * 32d.
+    // Eight records of 32 + 4d bytes give idx * 256 + idx * 32d.
     seq_psoff_s10 <= ({{(ADDR_W - 24) {1'b0}}, seq_idx_s9} << 8)
                    + ({{(ADDR_W - 24) {1'b0}}, seq_idx_s9} << (seq_dim_shift + 3'd5));
     seq_qaddr_s10 <= seq_qaddr_s9;
@@ -466,7 +464,7 @@ module hh_seq #(
   end
 
   // PUSH CONTROL
-  // A pass goes to every consumer's record queue and the walk FIFO in one cycle, or waits.
+  // A pass enters every record queue and the walk FIFO in the same cycle, or waits.
   wire seq_rec_room;
   wire seq_walk_room;
   wire seq_job_aborted = cmd_abort[seq_tag];

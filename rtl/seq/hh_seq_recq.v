@@ -1,4 +1,4 @@
-// Pass-record queue with one write port and a read pointer per consumer.
+// Pass-record queue with a read pointer per consumer.
 module hh_seq_recq #(
     parameter WIDTH   = 8,
     parameter DEPTH   = 4,
@@ -20,9 +20,8 @@ module hh_seq_recq #(
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH[CNT_W-1:0];
   localparam [CNT_W-1:0] ZERO_COUNT = {CNT_W{1'b0}};
 
-  // Each consumer sees a FIFO of DEPTH records of its own. A slot is written
-  // only when no consumer still has it unread, which holds whenever every
-  // consumer has fewer than DEPTH records waiting.
+  // A slot is written only when no consumer still has it unread, which holds while
+  // every consumer has fewer than DEPTH records waiting.
   reg [WIDTH-1:0] rq_mem_q[0:DEPTH-1];
   reg [PTR_W-1:0] rq_wr_ptr_q;
   reg [READERS*PTR_W-1:0] rq_rd_ptr_q;
@@ -50,7 +49,7 @@ module hh_seq_recq #(
     end
   end
 
-  // Data flops are not reset; the counts guard every read.
+  // Data flops are not reset because the counts guard every read.
   always @(posedge clk) begin
     if (rq_push) begin
       rq_mem_q[rq_wr_ptr_q] <= in_data;
