@@ -1,4 +1,4 @@
-// K/V fetch: burst planning and issue, reorder buffers, scales, entry gate and V delay.
+// K/V fetch unit.
 module hh_kvf #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -170,8 +170,7 @@ module hh_kvf #(
   integer i;
 
   // ABORTS
-  // A read error stops the job here at once. hh_cmd raises its abort bit a
-  // few cycles later.
+  // A read error stops the job here at once, a few cycles before hh_cmd raises its abort bit.
   reg [NUM_TAGS-1:0] err_q;
   wire [NUM_TAGS-1:0] abort_vec = cmd_abort | err_q;
 
@@ -422,7 +421,6 @@ module hh_kvf #(
   );
 
   // FAULTS
-  // The first read error of a job is reported, one report per cycle.
   reg [NUM_TAGS-1:0] fault_pend_q;
   reg [NUM_TAGS-1:0] fault_v_q;
   reg [NUM_TAGS-1:0] tag_busy;
@@ -557,11 +555,9 @@ module hh_kvf #(
   assign k_rd_clear = cmd_clear;
 
   // EARLY FREE
-  // A span of 16 slots whose K and V beats are all in is handed back to the
-  // planner as a whole, up to 64 slots before the gate reads it, and any other
-  // slot once K has read it. A beat returned for a slot whose previous beat is
-  // still unread waits in the write queue, as a new V beat does until the V
-  // read of the slot, V_DELAY cycles after K.
+  // A span of 16 slots whose K and V beats are all in is handed back up to 64 slots
+  // before the gate reads it. A beat for a slot whose previous beat is still unread
+  // waits in the write queue.
   wire start_push = item_push && (item_in[KIND_W-1:0] == KIND_START);
   wire start_pop = item_pop && (item[KIND_W-1:0] == KIND_START);
 
@@ -613,8 +609,8 @@ module hh_kvf #(
   );
 
   // V DELAY LINE
-  // V replays the K reads V_DELAY cycles later, one more when a key has two
-  // chunks, because V leaves after the key's last K chunk, not its first.
+  // V replays the K reads V_DELAY cycles later, plus one for a two-chunk key,
+  // because V follows the key's last K chunk.
   localparam VCMD_W = 2 + ROB_ADDR_W + LOP_W + 3 + FP32_W;
   localparam VLINE = V_DELAY + 1;
 

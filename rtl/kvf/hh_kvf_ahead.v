@@ -1,4 +1,4 @@
-// Early free: hands reorder-buffer slots back to the planner ahead of the gate.
+// Early release of reorder-buffer slots to the planner.
 module hh_kvf_ahead (
     clk,
     rst_n,
@@ -21,7 +21,7 @@ module hh_kvf_ahead (
 
   `include "hh_defs.vh"
 
-  // Reduced only in proofs.
+  // Reduced only in proofs
   parameter BUFFER_BEATS = ROB_BEATS;
   parameter SPAN_BEATS = 16;
   parameter AHEAD_BEATS = 64;
@@ -55,8 +55,8 @@ module hh_kvf_ahead (
   integer i;
 
   // LATENCY SAMPLES
-  // Slots are handed back early only while the last sampled latency of both
-  // ports is long, because a memory that answers faster would find RREADY low.
+  // Slots are handed back early only while the last sampled latency of both ports is
+  // long, because a faster memory would find RREADY low.
   wire k_slow;
   wire v_slow;
 
@@ -99,11 +99,9 @@ module hh_kvf_ahead (
   reg [AHEAD_W-1:0] ahead_count_q;  // slots handed back and not yet read
 
   // PASS BOUNDARY
-  // The gate may wait long at a START, for the queries or for the release of
-  // the previous pass. Slots are therefore handed back early only in the pass
-  // the gate is in, up to the first slot of the next pass.
-  // With two STARTs queued the second boundary is not kept, and nothing is
-  // handed back until the gate reaches that pass.
+  // Slots are handed back early only up to the next pass, because the gate may wait
+  // long at a START. With two STARTs queued, nothing is handed back until the gate
+  // reaches the later pass.
   reg [STARTS_W-1:0] starts_ahead_q;  // START items queued for the gate
   reg boundary_known_q;
   reg [ROB_ADDR_W-1:0] boundary_q;  // first slot of the next pass
@@ -131,8 +129,8 @@ module hh_kvf_ahead (
       && (boundary_gap >= SPAN_BEATS[ROB_ADDR_W-1:0]);
 
   // AHEAD POINTER
-  // The gate reads the buffers in slot order, so the slots from its next read
-  // up to ahead_ptr_q have been handed back already and are not freed again.
+  // Slots from the gate's next read up to ahead_ptr_q were handed back already and
+  // must not be freed again.
   wire clear_own = rd_clear && (ahead_count_q == {AHEAD_W{1'b0}});
   wire span_go = before_boundary && k_slow && v_slow && (ahead_ptr_q[SPAN_W-1:0] == {SPAN_W{1'b0}})
       && span_in[ahead_ptr_q[ROB_ADDR_W-1:SPAN_W]]

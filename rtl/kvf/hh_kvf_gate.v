@@ -1,4 +1,4 @@
-// Entry gate: walks consumer items in order and issues one reorder-buffer read per cycle.
+// Entry gate with one reorder-buffer read per cycle.
 module hh_kvf_gate #(
     parameter NUM_ROWS = 8
 ) (
@@ -163,7 +163,7 @@ module hh_kvf_gate #(
   reg [FP32_W-1:0] key_kscale_q;
   reg [FP32_W-1:0] key_vscale_q;
 
-  // The first key of a page starts at the page's own reservation.
+  // Current token in the page
   wire [TOFF_W-1:0] token = page_active_q ? token_q : head_tfirst;
   wire [ROB_ADDR_W-1:0] rob_ptr = (key_busy_q || page_active_q) ? rob_ptr_q : head_rob;
   wire [TOFF_W-1:0] token_index = token - head_tfirst;
@@ -195,16 +195,15 @@ module hh_kvf_gate #(
   wire key_go = idle && head_data && key_resident && scales_ready;
   wire marker_go = start_go || end_go || job_end_go;
 
-  // The key's last beat: either its first one, or the one the busy state issues now.
+  // Last beat of the key
   wire key_finish = (key_go && (beats_m1 == 2'd0)) || (key_busy_q && (beat_q == beats_m1));
   wire page_finish = key_go && token_is_last;
 
-  // A page item is popped when its last key starts.
+  // Item and scale pops
   assign item_pop = marker_go || page_finish;
   assign job_end_valid = job_end_go;
   assign job_end_tag = head_tag;
 
-  // A scale beat holds eight tokens and is popped with the last of them in the page.
   assign scale_pop = key_go && token_scales_q && ((token[2:0] == 3'd7) || token_is_last);
 
   // BEAT OPERATION
@@ -241,7 +240,7 @@ module hh_kvf_gate #(
     endcase
   end
 
-  // A 64-byte key frees its beat after the upper half or at the end of the page.
+  // Beat release of 64-byte keys
   wire half_advance = (layout_q != LAYOUT_HALF) || token[0] || token_is_last;
   wire beat_go = key_go || key_busy_q;
   wire [TAG_W-1:0] beat_tag = key_go ? head_tag : key_tag_q;

@@ -1,4 +1,4 @@
-// Chunk assembly: reorder-buffer beats and gate commands into K or V chunks.
+// K or V chunk assembly from reorder-buffer beats.
 module hh_kvf_lane #(
     parameter DOT_WIDTH = 128
 ) (
@@ -63,7 +63,7 @@ module hh_kvf_lane #(
   localparam SIDE_W = KIND_W + TAG_W + POS_W + LOP_W + 3 + FP32_W;
 
   // COMMAND DELAY
-  // The read data is registered twice behind the command (macro, then bank select).
+  // Read data lags the command by two registers (macro, then bank select).
   reg valid_s1;
   reg valid_s2;
   reg read_s1;

@@ -1,4 +1,4 @@
-// Read latency sample: times one burst at a time from its AR to its first beat.
+// Read latency sampler for one burst at a time.
 module hh_kvf_latency #(
     parameter ID_W        = 5,
     parameter SLOW_CYCLES = 128

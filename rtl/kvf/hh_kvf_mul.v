@@ -1,4 +1,4 @@
-// Two-stage 32 x 32 multiplier keeping the low 48 bits of the product.
+// Two-stage 32 x 32 multiplier with the low 48 product bits.
 module hh_kvf_mul (
     input         clk,
     input         enable,

@@ -1,4 +1,4 @@
-// Burst planner: checked pages into K/V bursts, scale reads and consumer items.
+// K/V burst planner.
 module hh_kvf_plan #(
     parameter NUM_ROWS = 8
 ) (
@@ -96,7 +96,7 @@ module hh_kvf_plan #(
   input sring_free_v;
 
   // INPUT BUFFER
-  // Two entries, so that the ready to hh_bt comes straight from a register.
+  // Two entries so that the ready to hh_bt comes from a register.
   wire page_valid;
   wire page_ready;
   wire [PAGE_ENTRY_W-1:0] page;
@@ -136,7 +136,6 @@ module hh_kvf_plan #(
   };
 
   // PIPELINE CONTROL
-  // Stages 1 to 4 advance together whenever the emit stage can take an item.
   wire advance;
   reg s1_valid_q;
   reg s2_valid_q;
@@ -290,7 +289,7 @@ module hh_kvf_plan #(
     end
   end
 
-  // STAGE 4: SLICE AND SCALE ADDRESSES
+  // STAGE 4: ADDRESSES
   wire [SN_W-1:0] scale_n_s3 = carry_s3[0+:SN_W];
   wire [KVH_W+3-1:0] scale_beat_s3 = carry_s3[SN_W+:KVH_W+3];
   wire [ADDR_W-1:0] kvh_offset_s3 = carry_s3[SN_W+KVH_W+3+:ADDR_W];
@@ -328,8 +327,8 @@ module hh_kvf_plan #(
   wire [KIND_W-1:0] kind_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+TAG_W+:KIND_W];
 
   // STAGE 5: EMIT
-  // One burst per cycle. The first burst of a page goes out with its consumer
-  // item and scale request, so all three see the same reservation pointers.
+  // The first burst of a page goes out with its item and scale request so that all
+  // three see the same reservation pointers.
   reg s5_valid_q;
   reg s5_first_q;
   reg [KIND_W-1:0] kind_s5;
@@ -367,14 +366,13 @@ module hh_kvf_plan #(
       && (({1'b0, sring_used_v_q} + {1'b0, scale_beats}) <= SRING_BEATS);
 
   // ISSUE PACING
-  // Bursts are planned at no more than one beat per cycle on average, the rate
-  // at which a port can return them. A whole buffer issued at once, as after a
-  // drain, queues its returns at the memory in random order and delays the
-  // oldest burst, which the gate waits for.
+  // Bursts are paced at one beat per cycle on average, the rate a port can return.
+  // A whole buffer issued at once returns in random order and delays the oldest
+  // burst, which the gate waits for.
   reg [PACE_W-1:0] pace_q;
   wire pace_room = {{(ROB_CNT_W - PACE_W) {1'b0}}, pace_q} >= burst_beats;
 
-  // A page whose job is aborted before its first burst is dropped whole.
+  // Drop pages of aborted jobs
   wire s5_drop = s5_valid_q && s5_data && s5_first_q && abort_vec[tag_s5];
   wire s5_need_item = s5_valid_q && (!s5_data || s5_first_q) && !s5_drop;
   wire s5_need_sreq = s5_need_item && s5_data && s5_token_mode;

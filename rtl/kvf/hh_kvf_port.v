@@ -1,4 +1,4 @@
-// One K or V read port: burst issue, ID table, returns and the banked reorder buffer.
+// One K or V read port with its reorder buffer.
 module hh_kvf_port (
     clk,
     rst_n,
@@ -126,9 +126,8 @@ module hh_kvf_port (
   reg [AXI_LEN_W-1:0] ar_len_q;
 
   // SKIP WALK
-  // A burst of an aborted job is never issued, but its reserved beats are
-  // marked resident one per cycle so that the consumer can pass them in order.
-  // Each waits until the slot's previous beat has been read out.
+  // Bursts of an aborted job are not issued, but their beats are marked resident one
+  // per cycle so that the consumer passes them in order.
   reg skip_active_q;
   reg [ROB_ADDR_W-1:0] skip_addr_q;
   reg [BLEN_W-1:0] skip_left_q;
@@ -185,10 +184,9 @@ module hh_kvf_port (
   end
 
   // RETURNS
-  // The ID table is read straight from the port so that a beat needs one
-  // register stage before it competes for its bank. Beats of aborted jobs and
-  // error beats are written like any other, into their own slots, and the gate
-  // drops their keys.
+  // The ID table is read straight from the port so that a beat needs one register
+  // before its bank. Error beats and beats of aborted jobs are written like any
+  // other, and the gate drops their keys.
   wire r_take = rvalid && rready;
   wire [TAG_W-1:0] r_tag = id_tag_q[rid];
   wire [ROB_ADDR_W-1:0] r_addr = id_base_q[rid] + {{(ROB_ADDR_W - BLEN_W) {1'b0}}, id_count_q[rid]};
@@ -223,8 +221,8 @@ module hh_kvf_port (
   assign err_tag   = r_tag;
 
   // OUTSTANDING BURSTS
-  // The port count starts at the AR handshake. The per-tag counts start at
-  // issue, so a job end also waits for a request still being presented.
+  // Per-tag counts start at issue rather than at the AR handshake, so that a job end
+  // also waits for a request still being presented.
   reg [OUTST_W-1:0] outst_tag_q[0:NUM_TAGS-1];
   reg [OUTST_W-1:0] outst_q;
   wire r_done = r_take && rlast;
@@ -284,10 +282,9 @@ module hh_kvf_port (
   end
 
   // WRITE QUEUE
-  // The consumer read owns its bank for the cycle. A write that meets it
-  // waits here. So does a write to a slot whose previous beat is still
-  // resident, because the planner hands a slot out again when K has read it,
-  // before V has. Slots are served from a rotating start so that none starves.
+  // A write waits here when the consumer read owns its bank, or when its slot still
+  // holds a beat, because the planner hands a slot out again once K has read it.
+  // Slots are served from a rotating start to avoid starvation.
   reg [WQ_DEPTH-1:0] wq_valid_q;
   reg [ROB_ADDR_W-1:0] wq_addr_q[0:WQ_DEPTH-1];
   reg [KV_DATA_W-1:0] wq_data_q[0:WQ_DEPTH-1];
@@ -337,7 +334,7 @@ module hh_kvf_port (
     end
   end
 
-  // Free slot for a parked beat: the slot written this cycle counts as free.
+  // The slot written this cycle counts as free for a parked beat.
   reg park_found;
   always @(*) begin
     park_slot  = {WQ_IDX_W{1'b0}};
@@ -420,7 +417,6 @@ module hh_kvf_port (
   assign rd_data = rd_data_s2;
 
   // RESIDENCY
-  // A beat is resident once written or skipped, until the consumer reads it out.
   reg [BUFFER_BEATS-1:0] resident_set;
   reg [BUFFER_BEATS-1:0] resident_clr;
 

@@ -1,4 +1,4 @@
-// Per-token scale reads on the M port, with K and V scale rings and prefetch.
+// Per-token scale reads with the K and V scale rings.
 module hh_kvf_scale (
     clk,
     rst_n,
@@ -179,8 +179,7 @@ module hh_kvf_scale (
   end
 
   // ROUTE OF ISSUED BURSTS
-  // This client has one ID, so its bursts return in issue order.
-  // The head is valid whenever a beat returns, as the bound checker asserts.
+  // The head is always valid when a beat returns, so the valid and count stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire route_valid;
   wire [$clog2(ROUTE_DEPTH+1)-1:0] route_count;
