@@ -1,4 +1,4 @@
-// Query load, cache element decode, score and V scales, non-finite flags.
+// Query load and cache element decode.
 module hh_deq #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -133,7 +133,7 @@ module hh_deq #(
   localparam PP_KSCALE_LSB = PP_SMSCALE_LSB + FP32_W;
   localparam PP_VSCALE_LSB = PP_KSCALE_LSB + FP32_W;
   localparam PP_W = PP_VSCALE_LSB + FP32_W;
-  // Passes loaded but not yet started: at most one per query bank.
+  // One pass per query bank
   localparam PP_DEPTH = 2;
   localparam ELEM_RAW_W = 16;
 
@@ -371,7 +371,7 @@ module hh_deq #(
   endgenerate
 
   // SCALE FLAGS
-  // A non-finite softmax scale flags the rows, in hh_score, not the keys.
+  // A non-finite softmax scale flags the rows in hh_score rather than the keys.
   wire deq_k_scale_nonfinite_s1 = &deq_k_kscale_s1[30:23];
   wire deq_v_scale_nonfinite_s1 = &deq_v_scale_s1[30:23];
 
@@ -428,7 +428,6 @@ module hh_deq #(
   end
 
   // SCORE SCALE
-  // The product of the softmax scale and the key's K scale, two stages.
   hh_fp32_mul u_score_scale (
       .clk(clk),
       .a  (deq_k_smscale_s1),

@@ -1,4 +1,4 @@
-// Decode of one cache element into sign, magnitude and exponent.
+// Decode of one cache element.
 module hh_deq_elem (
     dtype,
     raw,
@@ -15,8 +15,7 @@ module hh_deq_elem (
   output reg nonfinite;
 
   // FIELD OFFSETS
-  // E4M3 has bias 7 and 3 fraction bits, BF16 bias 127 and 7 fraction bits,
-  // so the integer significand carries 3 or 7 extra powers of two.
+  // The integer significand carries 3 (E4M3) or 7 (BF16) powers of two beyond the bias.
   localparam signed [DEC_EXP_W-1:0] FP8_EXP_OFFSET = 10;
   localparam signed [DEC_EXP_W-1:0] BF16_EXP_OFFSET = 134;
 

@@ -1,4 +1,4 @@
-// Query and scale-table loader: M-port reads into the score query banks.
+// Query and scale-table loader.
 module hh_deq_qload #(
     parameter NUM_ROWS = 8
 ) (
@@ -81,7 +81,6 @@ module hh_deq_qload #(
   output [CODE_W-1:0] deq_fault_code;
 
   // LOCAL SIZES
-  // A pass issues one burst per active row plus one scale-table beat.
   localparam BURST_DEPTH = 16;
   localparam BURST_CNT_W = 5;
   localparam ROWCNT_W = ROW_W + 1;
@@ -175,7 +174,7 @@ module hh_deq_qload #(
   wire [$clog2(BURST_DEPTH+1)-1:0] deq_bf_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ABORT SEEN BY THE ISSUE SIDE
+  // ISSUE-SIDE ABORT
   // A read error stops issue at once, before the abort vector reflects it.
   wire [NUM_TAGS-1:0] deq_stop = cmd_abort | deq_err_seen_q;
 
@@ -238,7 +237,7 @@ module hh_deq_qload #(
 
   assign deq_bf_pop = mp_deq_rvalid && mp_deq_rlast;
 
-  // Any BF16 element with an all-ones exponent is an infinity or a NaN.
+  // BF16 non-finite check
   reg deq_rsp_nonfinite;
   integer e;
   always @(*) begin
