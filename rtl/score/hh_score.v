@@ -1,4 +1,4 @@
-// Score array: query banks, per-row dot products, score scaling and masks.
+// Score array with the query banks and per-row dot products.
 module hh_score #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -42,8 +42,7 @@ module hh_score #(
   input rst_n;
 
   // PASS RECORDS
-  // The record is popped at every START, where the bound checker asserts its
-  // valid. Only the mask, size and scale fields are read here.
+  // Only the mask, size and scale fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   input seq_score_rec_valid;
   input [REC_W-1:0] seq_score_rec;
@@ -80,7 +79,6 @@ module hh_score #(
   output score_knonfinite;
 
   // STAGE BUDGET
-  // Key register, dot product, chunk add and scale multiply fill SCORE_LAT.
   localparam IN_LAT = 1;  // key chunk register
   localparam DOT_LAT = 6;  // products to FP32 chunk value
   localparam ADD_LAT = FP32_ADD_SPLIT_LAT;  // chunk add
@@ -115,7 +113,6 @@ module hh_score #(
   wire [7:0] rec_smscale_exp = seq_score_rec[R_SMSCALE_LSB+23+:8];
 
   // ELEMENT MASKS
-  // The masks of elements inside d, one per chunk, are formed once per pass.
   reg [DIM_W-1:0] rec_dim;
   always @(*) begin
     case (rec_hd)
@@ -192,11 +189,9 @@ module hh_score #(
   assign score_bank_free = score_bank_free_q;
 
   // KEY CHUNK REGISTER
-  // The key enters the array from flops of its own, so the products and the
-  // exponent tree take the whole next cycle. The query banks hold still
-  // during a pass and are read through registered selects. Key elements past
-  // d are cleared here: their products are zero and take no part in the sum,
-  // whatever the query flops hold there.
+  // The key enters from flops of its own so that the products and the exponent tree
+  // take the whole next cycle. Key elements past d are cleared here, so their
+  // products are zero whatever the query flops hold.
   integer r;
   wire [DOT_WIDTH-1:0] score_in_mask = deq_k_chunk ? score_mask1_q : score_mask0_q;
   wire [DOT_WIDTH*DEC_W-1:0] score_in_elem;
@@ -206,9 +201,7 @@ module hh_score #(
     end
   endgenerate
 
-  // Each row has its own one-hot select of bank and chunk, cleared for rows
-  // outside the pass. The selects drive the whole array, so they are kept
-  // apart per row to split their fanout.
+  // Every row has its own select flops to split the fanout across the array.
   reg [QSEL_W*NUM_ROWS-1:0] score_in_sel;
   always @(*) begin
     for (r = 0; r < NUM_ROWS; r = r + 1) begin

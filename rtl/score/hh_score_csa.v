@@ -1,4 +1,4 @@
-// Carry-save tree of 3:2 compressors, modulo 2^WIDTH, with one register cut.
+// Carry-save tree of 3:2 compressors with one register cut.
 module hh_score_csa #(
     parameter TERMS     = 129,
     parameter WIDTH     = 48,
@@ -56,7 +56,7 @@ module hh_score_csa #(
           wire [WIDTH-1:0] a = g_level[l-1].vec[(3*j)*WIDTH+:WIDTH];
           wire [WIDTH-1:0] b = g_level[l-1].vec[(3*j+1)*WIDTH+:WIDTH];
           wire [WIDTH-1:0] c = g_level[l-1].vec[(3*j+2)*WIDTH+:WIDTH];
-          // The carry out of the top bit is dropped: the sum is modulo 2^WIDTH.
+          // Drop the carry out of the top bit, because the sum is modulo 2^WIDTH.
           wire [WIDTH-2:0] majority = (a[WIDTH-2:0] & b[WIDTH-2:0]) |
               (a[WIDTH-2:0] & c[WIDTH-2:0]) | (b[WIDTH-2:0] & c[WIDTH-2:0]);
           assign next[(2*j)*WIDTH+:WIDTH]   = a ^ b ^ c;

@@ -1,4 +1,4 @@
-// One row's chunk dot product: exact products, aligned window, carry-save sum.
+// Chunk dot product of one row.
 module hh_score_dot #(
     parameter DOT_WIDTH = 128
 ) (
@@ -36,8 +36,8 @@ module hh_score_dot #(
   output [PE_W-1:0] exponent;  // E + 134 of the same chunk
 
   // STAGE 1: PRODUCTS AND GROUP MAXIMA
-  // Exponents are kept 134 above pe, the BF16 offset of the query, to take a
-  // subtract out of the compare tree. Only the final rounding undoes it.
+  // Exponents are kept 134 high (the query's BF16 offset) to take a subtract out of
+  // the compare tree. Only the final rounding removes it.
   wire [DOT_WIDTH*PM_W-1:0] dot_pm;
   wire [DOT_WIDTH*PE_W-1:0] dot_pe;
   wire [DOT_WIDTH-1:0] dot_neg;
@@ -55,18 +55,17 @@ module hh_score_dot #(
       wire nonzero = (q_mag != 0) && (k_mag != 0);
       wire signed [PE_W-1:0] pe = {2'b00, q_exp} + {k_exp[DEC_EXP_W-1], k_exp};
 
-      // The gate changes no value, since a product with a zero factor is zero,
-      // but keeps unset query flops past d from reaching the sum in simulation.
+      // Gate zero products so that unset query flops past d cannot reach the sum in
+      // simulation.
       assign dot_pm[j*PM_W+:PM_W] = (q_mag * k_mag) & {PM_W{nonzero}};
-      // A zero product takes no part in the largest exponent.
+      // Exclude zero products
       assign dot_pe[j*PE_W+:PE_W] = nonzero ? pe : PE_NONE;
       assign dot_neg[j] = nonzero && (q[15] ^ k[DEC_SIGN_BIT]);
     end
   endgenerate
 
-  // Largest exponent, a balanced tree of signed compares split over two
-  // stages. Node DOT_WIDTH + i is the larger of nodes 2i and 2i + 1. Stage 1
-  // ends with one maximum per group of eight exponents.
+  // Node DOT_WIDTH + i is the larger of nodes 2i and 2i + 1. Stage 1 ends at one
+  // maximum per group of eight.
   localparam NODES = 2 * DOT_WIDTH - PARTS;
   wire [NODES*PE_W-1:0] dot_node;
   assign dot_node[DOT_WIDTH*PE_W-1:0] = dot_pe;
@@ -126,7 +125,7 @@ module hh_score_dot #(
   end
   assign dot_terms[DOT_WIDTH*SUM_W+:SUM_W] = {{(SUM_W - CNT_W) {1'b0}}, dot_neg_count};
 
-  // STAGES 2 AND 3: CARRY-SAVE TREE
+  // STAGES 2 AND 3: TREE
   wire [SUM_W-1:0] dot_csa_sum;
   wire [SUM_W-1:0] dot_csa_carry;
 
@@ -152,7 +151,7 @@ module hh_score_dot #(
     dot_carry_s3 <= dot_csa_carry;
   end
 
-  // STAGE 4: CARRY-PROPAGATE ADD AND MAGNITUDE
+  // STAGE 4: FINAL ADD
   // S and -S are formed side by side, so the sign only selects between them.
   wire [SUM_W-1:0] dot_total = dot_sum_s3 + dot_carry_s3;
   wire [MAG_W-1:0] dot_negated = ~dot_sum_s3[MAG_W-1:0] + ~dot_carry_s3[MAG_W-1:0] + TWO;

@@ -1,4 +1,4 @@
-// Rounding of a chunk sum S * 2^(E - 16) to FP32 by R32, two stages.
+// FP32 rounding of a chunk sum by R32.
 module hh_score_norm (
     clk,
     sign,
@@ -15,8 +15,8 @@ module hh_score_norm (
   localparam LZ_W = 6;
   localparam BEXP_W = 12;
   localparam MANT_W = 23;
-  // Biased FP32 exponent of a normalized magnitude: E - 16 + (MAG_W - 1) + 127,
-  // with E arriving 134 high.
+  // Biased exponent of a normalized magnitude, E - 16 + (MAG_W - 1) + 127, with E
+  // arriving 134 high.
   localparam signed [BEXP_W-1:0] BIAS_OFFSET = 15;
   localparam signed [BEXP_W-1:0] BEXP_MAX = 254;
 
@@ -27,8 +27,6 @@ module hh_score_norm (
   output [FP32_W-1:0] value;
 
   // STAGE 1: NORMALIZATION
-  // Six conditional shifts of 32, 16, 8, 4, 2 and 1 bring the leading one to
-  // the top; their sum is the leading-zero count.
   wire [MAG_W-1:0] norm_step5 = magnitude;
   wire norm_lz5 = (norm_step5[MAG_W-1-:32] == 32'd0);
   wire [MAG_W-1:0] norm_step4 = norm_lz5 ? (norm_step5 << 32) : norm_step5;
@@ -57,8 +55,7 @@ module hh_score_norm (
   end
 
   // STAGE 2: ROUNDING AND RANGE
-  // Round to 24 bits, nearest even, then saturate above FP32_MAX and flush
-  // below 2^-126 to +0.
+  // Saturate above FP32_MAX and flush below 2^-126 to +0.
   wire [MANT_W:0] norm_top = norm_frac_s1[MAG_W-1-:MANT_W+1];
   wire norm_guard = norm_frac_s1[MAG_W-MANT_W-2];
   wire norm_sticky = |norm_frac_s1[MAG_W-MANT_W-3:0];

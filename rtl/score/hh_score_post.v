@@ -27,8 +27,8 @@ module hh_score_post (
   end
 
   // CHUNK ADD
-  // A one-chunk key bypasses the adder. The adder orders its operands in a
-  // stage of its own, which the array's long wires need.
+  // The adder orders its operands in a stage of its own because the array's wires
+  // are long.
   wire [FP32_W-1:0] post_pair_sum;
   reg [FP32_W-1:0] post_single_s1;
   reg [FP32_W-1:0] post_single_s2;
@@ -56,9 +56,8 @@ module hh_score_post (
   end
 
   // SCALE MULTIPLY
-  // The bypass select feeds the multiplier directly. Its significand product
-  // takes two stages, so the first has room for the scale's fanout to every
-  // row. R32 saturates, so the registered product is the score.
+  // The significand product takes two stages so that the first has room for the
+  // scale's fanout to every row.
   wire [FP32_W-1:0] post_key = post_pair_s3 ? post_pair_sum : post_single_s3;
   wire [FP32_W-1:0] post_product;
 

@@ -1,4 +1,4 @@
-// Two query banks in flops, one chunk of every row read per cycle.
+// Two query banks in flops.
 module hh_score_qbank #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -40,7 +40,7 @@ module hh_score_qbank #(
   input [M_DATA_W-1:0] deq_q_data;
   input deq_q_nonfinite;
 
-  // FLAG CLEAR, WHEN A BANK IS RELEASED
+  // FLAG CLEAR ON RELEASE
   input score_clear;
   input score_clear_bank;
 
@@ -91,7 +91,7 @@ module hh_score_qbank #(
         end
       end
 
-      // One-hot AND-OR select: two gate levels behind the select flops.
+      // A one-hot AND-OR select keeps two gate levels behind the select flops.
       wire [QSEL_W-1:0] sel = score_rd_sel[r*QSEL_W+:QSEL_W];
       assign score_rd_query[r*CHUNK_W+:CHUNK_W] =
           (g_bank[0].bits[0+:CHUNK_W] & {CHUNK_W{sel[0]}}) |
