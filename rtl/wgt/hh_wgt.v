@@ -1,4 +1,4 @@
-// Weight unit: substream dealing, the per-row recurrence and the substream merge of a pass.
+// Weight unit with the per-row recurrence and substream merge.
 module hh_wgt #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -31,9 +31,9 @@ module hh_wgt #(
   `include "hh_stream.vh"
   `include "hh_pipe.vh"
 
-  // MERGE SCHEDULE, IN CYCLES AFTER THE END ITEM IS TAKEN
-  // A merge enters the row pipeline once the last key's state is written, and
-  // every item that reads a word follows its writer by at least OUT_OP_LAT.
+  // MERGE SCHEDULE
+  // Steps count cycles after the END item is taken. Every item that reads a word
+  // follows its writer by at least OUT_OP_LAT.
   localparam SEQ_W = 5;
   localparam [SEQ_W-1:0] SEQ_MERGE_01 = 5'd3;
   localparam [SEQ_W-1:0] SEQ_MERGE_23 = 5'd5;
@@ -88,7 +88,7 @@ module hh_wgt #(
   assign wgt_rec_pop = in_start && seq_wgt_rec_valid;
 
   // SUBSTREAM DEALING
-  // S is 4 divided by the chunks of a key, ceil(d / DOT_WIDTH), with d = 64 << hd.
+  // S is 4 divided by ceil(d / DOT_WIDTH), the chunks of a key.
   localparam DOT_BITS = $clog2(DOT_WIDTH);
   localparam [3:0] DOT_LOG2 = DOT_BITS[3:0];
   localparam [3:0] D64_LOG2 = 4'd6;
@@ -154,8 +154,8 @@ module hh_wgt #(
   wire end_now = seq_busy_q && (seq_count_q == SEQ_END);
 
   // ITEM PIPELINE
-  // Keys, START, JOB_END and the first item of each merge travel WGT_LAT
-  // cycles. END is held back and sent by the sequencer.
+  // END is held back and sent by the merge sequencer. Every other item travels
+  // WGT_LAT cycles.
   wire item_in = in_key || in_start || (score_valid && (score_kind == KIND_JOB_END)) || merge_now;
 
   reg [PIPE_DEPTH-1:0] pipe_valid_q;

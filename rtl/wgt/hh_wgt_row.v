@@ -1,4 +1,4 @@
-// One row of the weight unit: substream states, the argument loop and the weight item.
+// One row of the weight unit.
 module hh_wgt_row #(
     /* verilator lint_off UNUSEDPARAM */
     // Only sizes the pass-record fields of the stream include file.
@@ -43,7 +43,7 @@ module hh_wgt_row #(
   localparam [WFIX_W:0] FIX_ONE = 25'h100_0000;
   localparam [7:0] EXP_BIAS = 8'd127;
 
-  // ACTIONS OF A KEY OR MERGE
+  // KEY AND MERGE ACTIONS
   localparam ACTION_W = 2;
   localparam [ACTION_W-1:0] ACT_HOLD = 2'd0;
   localparam [ACTION_W-1:0] ACT_TAKE = 2'd1;
@@ -119,9 +119,9 @@ module hh_wgt_row #(
   end
 
   // STAGES 1 TO 2: SCORE DIFFERENCE
-  // A key reads its substream's s in stage 1, which already holds the decision
-  // that the previous key of the substream made in stage 4, four cycles on. A
-  // merge takes s_b into s_s1, so that the adder inputs carry no merge select.
+  // A key reads its substream's s in stage 1, which already holds the previous key's
+  // stage-4 decision. A merge takes s_b into s_s1 so that the adder inputs need no
+  // merge select.
   wire [FP32_W-1:0] diff_b = state_s_q[sub_s1];
   wire [FP32_W-1:0] diff;
 
@@ -174,7 +174,7 @@ module hh_wgt_row #(
     flag_s3   <= flag_s2;
   end
 
-  // STAGE 3: FIXED POINT AND SELECTION
+  // STAGE 3: FIXED POINT
   wire [X_W-1:0] diff_fix;
 
   hh_fp32_to_x u_to_x (
@@ -225,8 +225,8 @@ module hh_wgt_row #(
   end
 
   // STAGE 4: ARGUMENT AND ACTION
-  // The loop closes here: ln w of the substream's previous key is written at
-  // the end of stage 7 and read in stage 4 of its next key, four cycles on.
+  // The loop closes here. ln w of the previous key of the substream is written at the
+  // end of stage 7 and read in stage 4 of the next key, four cycles on.
   wire [X_W-1:0] la_now = {{2{state_la_q[sub_s4][L_W-1]}}, state_la_q[sub_s4]};
   wire [X_W-1:0] lb_now = {{(X_W - TAIL_R_W) {1'b0}}, state_lb_q[sub_s4]};
   wire [X_W-1:0] x_add = merge_s4 ? lnw_diff_s4 : la_now;
@@ -281,7 +281,7 @@ module hh_wgt_row #(
     lnw_b_s5  <= lnw_b_s4;
   end
 
-  // STAGES 5 TO 7: SIGMOID, LOG-SIGMOID AND TAIL
+  // STAGES 5 TO 7: FUNCTIONS
   wire [WFIX_W-1:0] sig_w;
   wire [L_W-1:0] lns_y;
   wire [WFIX_W-2:0] tail_frac;
@@ -396,7 +396,7 @@ module hh_wgt_row #(
     q_s8      <= tail_q;
   end
 
-  // STAGE 8: WEIGHT WORDS AND MERGE RESULT
+  // STAGE 8: WEIGHTS AND MERGE
   // In the tail, 1 - w is 1 - R + 2Q, and lb already holds R - Q.
   wire [WFIX_W-1:0] tail_w_fix = {8'd0, lb_s8} - {{(WFIX_W - TAIL_Q_W) {1'b0}}, q_s8};
   wire [WFIX_W-1:0] w_fix = (action_s8 == ACT_TAIL) ? tail_w_fix : w_fix_s8;
@@ -506,7 +506,7 @@ module hh_wgt_row #(
     final_l_q <= state_la_q[0] - {{(L_W - TAIL_R_W) {1'b0}}, state_lb_q[0]};
   end
 
-  // STAGES 9 AND 10: SECOND-ORDER TAIL WEIGHT
+  // STAGES 9 AND 10: TAIL WEIGHT
   wire [FP32_W-1:0] tail_w_fp;
 
   hh_fp32_add u_tail_w (
@@ -516,7 +516,7 @@ module hh_wgt_row #(
       .s  (tail_w_fp)
   );
 
-  // STAGES 9 TO 11: ALIGNMENT TO THE UNIT LATENCY
+  // STAGES 9 TO 11: LATENCY ALIGNMENT
   reg tail_s9;
   reg tail_s10;
   reg item_s9;
