@@ -1,4 +1,4 @@
-// Output update array: per-row substream state, lane multiply-adds and the pass read-out.
+// Output update array with the pass read-out.
 module hh_out #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -45,7 +45,7 @@ module hh_out #(
   input rst_n;
 
   // PASS RECORD
-  // Only the head dimension of the record is used, and its valid is seen by the checker.
+  // Only the head dimension of the record is used here.
   /* verilator lint_off UNUSEDSIGNAL */
   input seq_out_rec_valid;
   output out_rec_pop;
@@ -101,7 +101,7 @@ module hh_out #(
   genvar r;
 
   // PASS PARAMETERS
-  // The record is taken at START, when the previous pass has been read out.
+  // The record is taken at START, once the previous pass has been read out.
   reg two_chunks_q;
   reg [SLICE_W-1:0] slice_last_q;
 
@@ -128,8 +128,7 @@ module hh_out #(
   end
 
   // SECOND CHUNK REPLAY
-  // At d = 256 an item covers two V chunks on consecutive cycles, so the item
-  // is held and issued again for the upper word of the substream.
+  // At d = 256 an item is issued twice on consecutive cycles, once per V chunk.
   reg replay_q;
   reg [1:0] hold_sub_q;
   reg [1:0] hold_sub_b_q;
@@ -166,7 +165,7 @@ module hh_out #(
   wire [NUM_ROWS*FP32_W-1:0] issue_w = replay_q ? hold_w_q : wgt_w;
   wire [NUM_ROWS*FP32_W-1:0] issue_omw = replay_q ? hold_omw_q : wgt_omw;
 
-  // Word of a substream: the substream itself, or two words per substream at d = 256.
+  // State word to update
   wire [1:0] issue_word = two_chunks_q ? {issue_sub[0], replay_q} : issue_sub;
   wire [1:0] issue_word_b = two_chunks_q ? {issue_sub_b[0], replay_q} : issue_sub_b;
 
@@ -199,7 +198,7 @@ module hh_out #(
     end
   end
 
-  // Operands follow the ops; their rows hold when the op is OP_HOLD.
+  // Operand flops need no reset because their rows hold when the op is OP_HOLD.
   always @(posedge clk) begin
     if (issue_valid) begin
       word_s1    <= issue_word;
@@ -226,7 +225,7 @@ module hh_out #(
     end
   end
 
-  // FINAL ROW STATE FROM THE END ITEM
+  // FINAL ROW STATE
   reg [NUM_ROWS*FP32_W-1:0] fin_s_q;
   reg [NUM_ROWS*FP32_W-1:0] fin_lnw_q;
   reg [NUM_ROWS-1:0] fin_empty_q;

@@ -1,4 +1,4 @@
-// Lane multiply-add a * b + c with one rounding to FP32, three registers deep.
+// Lane multiply-add with one rounding to FP32.
 module hh_out_fma (
     input             clk,
     input      [31:0] a_s1,        // state word
@@ -30,8 +30,8 @@ module hh_out_fma (
   wire any_nan = (prod_on_s1 && ((a_s1[30:23] == 8'hFF) || (b_s1[30:23] == 8'hFF))) ||
                  (c_on_s1 && c_nan_s1);
 
-  // LSB exponents: product sig * 2^(ea + eb - 300), c sig * 2^(c_exp - 158).
-  // Their difference d = c_exp + 142 - ea - eb places c against the product.
+  // The product LSB weighs 2^(ea + eb - 300) and the c LSB 2^(c_exp - 158), so
+  // d = c_exp + 142 - ea - eb places c against the product.
   wire signed [12:0] c_diff = {{2{c_exp_s1[10]}}, c_exp_s1} + 13'sd142 - $signed(
       {5'd0, a_s1[30:23]}
   ) - $signed(
@@ -135,7 +135,7 @@ module hh_out_fma (
     end
   end
 
-  // Leading one moved to bit WIN_W, so the significand is bits [WIN_W:WIN_W-23].
+  // Leading one to bit WIN_W
   wire [WIN_W:0] norm = mag_s4 << (7'd88 - lead);
   wire [23:0] sig_trunc = norm[WIN_W:WIN_W-23];
   wire guard = norm[WIN_W-24];

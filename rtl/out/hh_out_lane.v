@@ -1,4 +1,4 @@
-// One lane of a row: four FP32 state words, the narrow V product and the multiply-add.
+// One lane of an output row.
 module hh_out_lane (
     clk,
     clear_s1,

@@ -1,4 +1,4 @@
-// One row of the output array: operation decode, the w x v_scale product and the lanes.
+// One row of the output array.
 module hh_out_row #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -40,10 +40,9 @@ module hh_out_row #(
   output [RD_LANES*FP32_W-1:0] row_rd_data;
 
   // W x V_SCALE
-  // OP_TAKE carries w = 1.0, so its product is v_scale itself. The multiply
-  // starts a cycle ahead of s1 and splits its product over two stages, because
-  // v_scale reaches every row and 24 x 24 bits in one stage behind that
-  // fanout missed the clock.
+  // OP_TAKE carries w = 1.0, so its product is v_scale itself. The multiply starts a
+  // cycle ahead of s1 with a two-stage product, because one stage behind the fanout
+  // of v_scale missed the clock.
   wire [FP32_W-1:0] v_scaled_s3;
 
   hh_fp32_mul #(
