@@ -1,8 +1,8 @@
-// Merge and write-back: row buffer, output and partial-state writes, job-done reports.
+// Merge and write-back unit.
 module hh_mrg #(
     parameter NUM_ROWS  = 8,
     /* verilator lint_off UNUSEDPARAM */
-    // Kept for a uniform unit interface; the writes do not depend on it.
+    // Kept so that every unit takes the same parameters from the top.
     parameter DOT_WIDTH = 128
     /* verilator lint_on UNUSEDPARAM */
 ) (
@@ -123,7 +123,6 @@ module hh_mrg #(
   integer i;
 
   // CURRENT PASS
-  // The record is taken with the START beat, which is also queued for the writer.
   wire rd_beat = out_rd_valid && mrg_rd_ready;
   wire rd_start = out_rd_valid && (out_rd_kind == KIND_START);
   wire rd_end = out_rd_valid && (out_rd_kind == KIND_END);
@@ -157,7 +156,6 @@ module hh_mrg #(
   wire pass_fp32 = (pass_type_q == JOB_PARTITION);
 
   // WRITER QUEUE
-  // Passes and job ends in stream order.
   wire wq_push;
   wire wq_ready;
   wire wq_valid;
@@ -190,7 +188,6 @@ module hh_mrg #(
   );
 
   // ROW SLOTS
-  // A slot holds one row between its read-out and its last write beat.
   reg [NUM_ROWS-1:0] slot_full_q;
   reg [NUM_ROWS-1:0] slot_skip_q;
   reg [NUM_ROWS*FP32_W-1:0] slot_s_q;
@@ -241,7 +238,6 @@ module hh_mrg #(
   end
 
   // READ-OUT INTAKE
-  // BF16 rows fill two banks per beat and FP32 rows all four.
   wire join_busy;
   wire row_active = pass_rows_q[out_rd_row];
   wire row_kept = rd_end && !pass_merge && row_active;
@@ -284,7 +280,7 @@ module hh_mrg #(
   assign in_slot_skip = cmd_abort[pass_tag_q];
 
   // ROW BUFFER
-  // The writer's reads win, so that a W burst streams without gaps.
+  // The writer's reads take priority so that a W burst streams without gaps.
   wire [BANKS-1:0] join_banks;
   wire [BUF_ADDR_W-1:0] join_addr;
   wire [BANKS*M_DATA_W-1:0] join_data;
@@ -431,7 +427,7 @@ module hh_mrg #(
   end
 
   // FAULT REPORTS
-  // One report per job, write errors after read errors when both wait.
+  // A job reports one fault, and a waiting read error goes before a write error.
   reg [NUM_TAGS-1:0] fault_rd_q;
   reg [NUM_TAGS-1:0] fault_wr_q;
   reg [NUM_TAGS-1:0] fault_sent_q;
@@ -494,8 +490,8 @@ module hh_mrg #(
   assign mrg_fault_code  = fault_code_q;
 
   // JOB DONE
-  // A job is done once its job end has passed the writer, every write and read
-  // of its tag has been answered and its fault, if any, has been reported.
+  // A job is done once its job end has passed the writer, every read and write of
+  // its tag is answered and its fault is reported.
   wire dq_valid;
   wire [TAG_W-1:0] dq_tag;
 

@@ -1,4 +1,4 @@
-// FP32 to BF16, round to nearest even, saturating to the largest finite value.
+// FP32 to BF16 with saturation to the largest finite value.
 module hh_mrg_bf16 (
     input  [31:0] value,
     output [15:0] rounded

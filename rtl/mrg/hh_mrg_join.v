@@ -1,4 +1,4 @@
-// Partition merge of a merge job: partial-state reads, the merge chain and BF16 rows.
+// Partition merge of a merge job.
 module hh_mrg_join #(
     parameter NUM_ROWS = 8
 ) (
@@ -113,7 +113,7 @@ module hh_mrg_join #(
   wire row_active = rows_q[row_q];
   wire row_last = (row_q == LAST_ROW);
 
-  // Beats per record's data: d / 8, and BF16 output beats: d / 16.
+  // Data and output beats
   wire [5:0] data_beats = (hd_q == HD_64) ? 6'd8 : (hd_q == HD_256) ? 6'd32 : 6'd16;
   wire [4:0] out_beats = (hd_q == HD_64) ? 5'd4 : (hd_q == HD_256) ? 5'd16 : 5'd8;
   wire [ADDR_W-1:0] row_wide = {{(ADDR_W - ROW_W) {1'b0}}, row_q};
@@ -257,7 +257,6 @@ module hh_mrg_join #(
   wire b_poison = hdr_head[65];
 
   // MERGE CHAIN
-  // The first record is taken as it is; later ones merge into the chain.
   wire opq_ready;
   reg step_wait_q;
   wire step_done;
@@ -355,7 +354,7 @@ module hh_mrg_join #(
     end
   end
 
-  // Each beat is scaled by w in four cycles and merged into the chain in four more.
+  // Scale and merge pipeline
   reg [PIPE_LAT-1:0] pipe_valid_q;
   reg [OP_W2-1:0] pipe_op_q[0:PIPE_LAT-1];
   reg [4:0] pipe_beat_q[0:PIPE_LAT-1];

@@ -1,4 +1,4 @@
-// Merge weight of two non-empty states: argument, sigmoid or tail, and the kept ln w.
+// Merge weight of two non-empty states.
 module hh_mrg_step (
     input             clk,
     input             rst_n,

@@ -1,4 +1,4 @@
-// Row writer: bursts split at 4 KB, W beats from the row buffer, write-response counts.
+// Row writer for outputs and partial states.
 module hh_mrg_wr #(
     parameter NUM_ROWS = 8
 ) (
@@ -118,8 +118,8 @@ module hh_mrg_wr #(
   reg [BEAT_W-1:0] beat_q;  // record beat at which the next burst starts
   reg [BEAT_W-1:0] left_q;  // record beats not yet planned
 
-  // A slot stays full until its last beat is read, which can be after the planner has
-  // moved on to the next pass, so a slot already handed to the W side is marked taken.
+  // A slot stays full until its last beat is read, possibly after the planner has
+  // moved to the next pass, so a slot handed to the W side is marked taken.
   reg [NUM_ROWS-1:0] taken_q;
 
   wire head_fp32 = (wq_type == JOB_PARTITION);
@@ -128,7 +128,7 @@ module hh_mrg_wr #(
   wire row_ready = head_pass && row_active && slot_full[row_q] && !taken_q[row_q];
   wire row_last = (row_q == LAST_ROW);
 
-  // Record sizes: BF16 rows of 2 d bytes, partial states of 32 + 4 d bytes.
+  // Row and record offsets
   wire [ADDR_W-1:0] row_wide = {{(ADDR_W - ROW_W) {1'b0}}, row_q};
   reg [BEAT_W-1:0] row_beats;
   reg [ADDR_W-1:0] row_offset;
@@ -149,7 +149,7 @@ module hh_mrg_wr #(
     endcase
   end
 
-  // Burst length up to the next 4 KB boundary.
+  // Length to 4 KB boundary
   wire [ADDR_W-1:0] cur_addr = busy_q ? addr_q : wq_oaddr + row_offset;
   wire [BEAT_W-1:0] cur_left = busy_q ? left_q : row_beats;
   wire [BEAT_W-1:0] cur_beat = busy_q ? beat_q : {BEAT_W{1'b0}};
@@ -309,7 +309,7 @@ module hh_mrg_wr #(
     header[PSH_POISON_BIT]  = slot_poison[b_row];
   end
 
-  // Reads return one cycle later, so the beat is staged alongside.
+  // Stage alongside the buffer read
   reg w_header_s1;
   reg w_last_s1;
   reg [1:0] w_bank_s1;
@@ -363,7 +363,6 @@ module hh_mrg_wr #(
   assign mrg_m_wstrb  = {M_STRB_W{1'b1}};
 
   // WRITE RESPONSES
-  // Responses return in order on the one ID, so a queue of tags charges each.
   wire [TAG_W-1:0] btag_head;
   reg [CNT_W-1:0] outst_q[0:NUM_TAGS-1];
 
