@@ -1,4 +1,4 @@
-// Paged-KV attention engine: nine units, the M-port arbiter and the port guards.
+// Paged-KV attention engine.
 module hh_top #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -300,7 +300,7 @@ module hh_top #(
   wire [1:0] mg_rresp;
   wire mg_rlast;
 
-  // K AND V PORTS BEFORE THE GUARDS
+  // K/V PORTS BEFORE THE GUARDS
   wire kvf_k_arvalid;
   wire kg_arready;
   wire [ADDR_W-1:0] kvf_k_araddr;
