@@ -139,7 +139,7 @@ module hh_bt #(
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Room and lockstep flags that only the bound checker reads.
+  // Flags for the bound checker
   wire bt_buf_room_low;
   wire bt_buf_room_high;
   wire bt_buf_valid_high;

@@ -103,7 +103,7 @@ module hh_cmd #(
   input axl_wvalid;
   output axl_wready;
   input [AXL_DATA_W-1:0] axl_wdata;
-  // Register writes are whole words, so WSTRB is unused.
+  // Whole-word writes only
   /* verilator lint_off UNUSEDSIGNAL */
   input [AXL_DATA_W/8-1:0] axl_wstrb;
   /* verilator lint_on UNUSEDSIGNAL */

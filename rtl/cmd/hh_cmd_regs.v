@@ -69,7 +69,7 @@ module hh_cmd_regs (
   // REGISTER PORT
   input axl_awvalid;
   output axl_awready;
-  // Registers are word aligned, so the byte offset bits are ignored.
+  // Word-aligned registers
   /* verilator lint_off UNUSEDSIGNAL */
   input [AXL_ADDR_W-1:0] axl_awaddr;
   input [AXL_ADDR_W-1:0] axl_araddr;

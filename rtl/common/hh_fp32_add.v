@@ -105,7 +105,7 @@ module hh_fp32_add #(
   wire carry = sum_q[SUM_W-1];
   wire [4:0] zeros = lead_zeros(sum_q[SUM_W-2:0]);
   wire [SUM_W-2:0] left = sum_q[SUM_W-2:0] << zeros;
-  // Bit 26 of norm is the leading one and is implied by the exponent.
+  // Implied one at bit 26
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-2:0] norm = carry ? {sum_q[SUM_W-1:2], sum_q[1] | sum_q[0]} : left;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,6 +1,6 @@
 // Number formats shared by the datapath units.
 
-// Each module uses a subset of these constants.
+// Each module uses a subset
 /* verilator lint_off UNUSEDPARAM */
 
 // DECODED ELEMENT

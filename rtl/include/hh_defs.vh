@@ -3,7 +3,7 @@
 // Include inside a module body and without a guard, because a guard macro would
 // hide the localparams from the next module.
 
-// Each module uses a subset of these constants.
+// Each module uses a subset
 /* verilator lint_off UNUSEDPARAM */
 
 // SIZES

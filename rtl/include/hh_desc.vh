@@ -1,6 +1,6 @@
 // Descriptor and completion-entry fields, as bit positions with byte 0 in bits [7:0].
 
-// Each module uses a subset of these constants.
+// Each module uses a subset
 /* verilator lint_off UNUSEDPARAM */
 
 // DESCRIPTOR

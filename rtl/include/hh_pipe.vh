@@ -1,6 +1,6 @@
 // Fixed datapath latencies from the entry gate to hh_out.
 
-// Each module uses a subset of these constants.
+// Each module uses a subset
 /* verilator lint_off UNUSEDPARAM */
 
 // LATENCIES IN CYCLES

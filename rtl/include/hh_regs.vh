@@ -1,6 +1,6 @@
 // Register offsets and fields of the AXI4-Lite port.
 
-// Each module uses a subset of these constants.
+// Each module uses a subset
 /* verilator lint_off UNUSEDPARAM */
 
 // OFFSETS

@@ -2,7 +2,7 @@
 
 // Include after hh_defs.vh in a module with a NUM_ROWS parameter.
 
-// Each module uses a subset of these constants.
+// Each module uses a subset
 /* verilator lint_off UNUSEDPARAM */
 
 // JOB (hh_cmd to hh_seq)
@@ -89,7 +89,6 @@ localparam R_PSTRIDE_W = 32;
 localparam REC_W = R_PSTRIDE_LSB + R_PSTRIDE_W;
 
 // PARTIAL-STATE RECORD
-// A 32-byte header beat (s, ln w, flags) precedes the d FP32 output words.
 localparam PSH_S_LSB = 0;
 localparam PSH_LNW_LSB = 32;
 localparam PSH_EMPTY_BIT = 64;

@@ -232,7 +232,7 @@ module hh_kvf #(
   wire sreq_valid;
   wire sreq_pop;
   wire [SREQ_W-1:0] sreq;
-  // Queue fill levels are seen only by the bound checker.
+  // Bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(BURST_FIFO_DEPTH+1)-1:0] kburst_count;
   wire [$clog2(BURST_FIFO_DEPTH+1)-1:0] vburst_count;

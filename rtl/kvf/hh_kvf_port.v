@@ -157,7 +157,7 @@ module hh_kvf_port (
     end
   end
 
-  // The address is qualified by ar_valid_q.
+  // Qualified by ar_valid_q
   always @(posedge clk) begin
     if (issue) begin
       ar_addr_q <= pool_base + burst_offset;

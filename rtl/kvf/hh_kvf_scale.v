@@ -166,7 +166,7 @@ module hh_kvf_scale (
     end
   end
 
-  // The address registers are qualified by the issue state.
+  // Qualified by the issue state
   always @(posedge clk) begin
     if (sreq_pop) begin
       offset_q <= sreq[S_OFFSET_LSB+:ADDR_W];

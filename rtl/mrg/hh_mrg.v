@@ -163,7 +163,7 @@ module hh_mrg #(
   wire [WQ_W-1:0] wq_in;
   wire [WQ_W-1:0] wq_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue levels are seen only by the bound checker.
+  // Bound checker only
   wire [$clog2(WQ_DEPTH+1)-1:0] wq_count;
   wire [$clog2(NUM_TAGS+1)-1:0] dq_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -63,7 +63,7 @@ module hh_mrg_join #(
   // PASS
   input join_start;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The merge reads only its own fields of the record.
+  // Merge fields only
   input [REC_W-1:0] seq_mrg_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   output join_busy;
@@ -185,7 +185,7 @@ module hh_mrg_join #(
 
   // BURST KINDS IN FLIGHT
   wire kind_hdr;
-  // Queue levels and readies are seen only by the bound checker.
+  // Bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire kind_valid;
   wire [$clog2(HDR_DEPTH+1)-1:0] hdr_count;

@@ -239,7 +239,7 @@ module hh_mrg_wr #(
   wire burst_pop;
   wire [BURST_W-1:0] burst_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue levels and readies are seen only by the bound checker.
+  // Bound checker only
   wire [$clog2(BURST_DEPTH+1)-1:0] burst_count;
   wire wbuf_ready;
   wire btag_valid;

@@ -45,7 +45,7 @@ module hh_out #(
   input rst_n;
 
   // PASS RECORD
-  // Only the head dimension of the record is used here.
+  // Head dimension only
   /* verilator lint_off UNUSEDSIGNAL */
   input seq_out_rec_valid;
   output out_rec_pop;

@@ -42,7 +42,7 @@ module hh_score #(
   input rst_n;
 
   // PASS RECORDS
-  // Only the mask, size and scale fields are read here.
+  // Mask, size and scale only
   /* verilator lint_off UNUSEDSIGNAL */
   input seq_score_rec_valid;
   input [REC_W-1:0] seq_score_rec;

@@ -35,7 +35,7 @@ module hh_score_dot #(
   output [MAG_W-1:0] magnitude;  // abs(S)
   output [PE_W-1:0] exponent;  // E + 134 of the same chunk
 
-  // STAGE 1: PRODUCTS AND GROUP MAXIMA
+  // STAGE 1: PRODUCTS AND MAXIMA
   // Exponents are kept 134 high (the query's BF16 offset) to take a subtract out of
   // the compare tree. Only the final rounding removes it.
   wire [DOT_WIDTH*PM_W-1:0] dot_pm;

@@ -643,7 +643,7 @@ module hh_seq #(
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The fill level of the walk FIFO has no use here.
+  // Fill level unused
   hh_fifo #(
       .WIDTH(WALK_W),
       .DEPTH(2)

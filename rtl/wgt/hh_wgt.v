@@ -56,7 +56,7 @@ module hh_wgt #(
   input seq_wgt_rec_valid;
   output wgt_rec_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the head dimension of the record sets the substream count.
+  // Head dimension only
   input [REC_W-1:0] seq_wgt_rec;
   /* verilator lint_on UNUSEDSIGNAL */
 
