@@ -272,7 +272,6 @@ module hh_cmd_regs (
   end
 
   // INTERRUPT STATUS
-  // A cause raised in the cycle of its write-one-to-clear stays set.
   wire [IRQ_BITS-1:0] irq_raise;
   assign irq_raise[IRQ_CMPL_BIT]    = cmpl_irq_set[IRQ_CMPL_BIT];
   assign irq_raise[IRQ_JOB_ERR_BIT] = cmpl_irq_set[IRQ_JOB_ERR_BIT];

@@ -572,7 +572,6 @@ module hh_mport (
   assign mp_mrg_bresp  = b_resp_s1;
 
   // OUTSTANDING COUNTS
-  // A request counts until its last response reaches the client.
   reg [OUTST_W-1:0] outst_rd_q;
   reg [OUTST_W-1:0] outst_wr_q;
 

@@ -15,7 +15,6 @@ module hh_deq_elem (
   output reg nonfinite;
 
   // FIELD OFFSETS
-  // The integer significand carries 3 (E4M3) or 7 (BF16) powers of two beyond the bias.
   localparam signed [DEC_EXP_W-1:0] FP8_EXP_OFFSET = 10;
   localparam signed [DEC_EXP_W-1:0] BF16_EXP_OFFSET = 134;
 

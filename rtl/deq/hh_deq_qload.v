@@ -316,7 +316,7 @@ module hh_deq_qload #(
         deq_arvalid_q <= 1'b0;
       end
 
-      // The local stop lasts until the abort vector takes over.
+      // Held until the abort
       deq_err_seen_q <= (deq_err_seen_q | deq_rsp_err_tag) & ~cmd_abort;
     end
   end

@@ -72,7 +72,7 @@ module hh_kvf_plan #(
 
   input seq_kvf_rec_valid;
   output kvf_rec_pop;
-  // Only the cache layout fields of the pass record matter here.
+  // Cache layout fields only
   /* verilator lint_off UNUSEDSIGNAL */
   input [REC_W-1:0] seq_kvf_rec;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,7 +96,6 @@ module hh_kvf_plan #(
   input sring_free_v;
 
   // INPUT BUFFER
-  // Two entries so that the ready to hh_bt comes from a register.
   wire page_valid;
   wire page_ready;
   wire [PAGE_ENTRY_W-1:0] page;
@@ -230,7 +229,7 @@ module hh_kvf_plan #(
   wire [SN_W-1:0] scale_n = tlast_s1[TOFF_W-1:3] - tfirst_s1[TOFF_W-1:3];
 
   // MULTIPLIERS
-  // Product bits above the 48-bit address are dropped.
+  // Upper product bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [47:0] page_product;
   wire [47:0] scale_product;

@@ -100,7 +100,6 @@ module hh_kvf_scale (
   wire run_aborted = abort_vec[tag_q];
 
   assign sreq_pop = (state_q == ST_IDLE) && sreq_valid;
-  // An abort does not withdraw a request already presented.
   reg  ar_hold_q;
   wire issue_abort = run_aborted && !ar_hold_q;
   assign kvf_m_arvalid = (state_q == ST_ISSUE) && !issue_abort && route_room;

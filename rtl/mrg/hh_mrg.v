@@ -280,7 +280,6 @@ module hh_mrg #(
   assign in_slot_skip = cmd_abort[pass_tag_q];
 
   // ROW BUFFER
-  // The writer's reads take priority so that a W burst streams without gaps.
   wire [BANKS-1:0] join_banks;
   wire [BUF_ADDR_W-1:0] join_addr;
   wire [BANKS*M_DATA_W-1:0] join_data;

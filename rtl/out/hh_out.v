@@ -101,7 +101,6 @@ module hh_out #(
   genvar r;
 
   // PASS PARAMETERS
-  // The record is taken at START, once the previous pass has been read out.
   reg two_chunks_q;
   reg [SLICE_W-1:0] slice_last_q;
 

@@ -91,7 +91,7 @@ module hh_score_qbank #(
         end
       end
 
-      // A one-hot AND-OR select keeps two gate levels behind the select flops.
+      // One-hot AND-OR select
       wire [QSEL_W-1:0] sel = score_rd_sel[r*QSEL_W+:QSEL_W];
       assign score_rd_query[r*CHUNK_W+:CHUNK_W] =
           (g_bank[0].bits[0+:CHUNK_W] & {CHUNK_W{sel[0]}}) |
