@@ -148,7 +148,7 @@ module hh_cmd_fetch (
   wire [ENTRY_W-1:0] pop_entry;
   wire pop = fetch_valid && parse_ready;
   wire issue = cmd_m_arvalid && mp_cmd_arready;
-  // Credits cover the FIFO and every request in flight, so its ready and count stay unused.
+  // The FIFO ready and count stay unused because credits cover every request in flight.
   /* verilator lint_off UNUSEDSIGNAL */
   wire fifo_in_ready;
   wire [2:0] fifo_count;

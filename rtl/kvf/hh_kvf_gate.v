@@ -186,7 +186,7 @@ module hh_kvf_gate #(
   wire idle = !key_busy_q;
   // The release pulse opens the gate in its own cycle, one earlier than the wait flag.
   wire released = !wait_release_q || out_release;
-  // A pass may change the V delay, so it starts only with no V command in flight.
+  // A pass starts only with no V command in flight because it may change the V delay.
   wire start_go = idle && item_valid && (head_kind == KIND_START) && (credit_q != 3'd0)
       && released && !vline_busy;
   wire end_go = idle && item_valid && (head_kind == KIND_END);
@@ -330,7 +330,7 @@ module hh_kvf_gate #(
   reg [FP32_W-1:0] cmd_kscale_q;
   reg [FP32_W-1:0] cmd_vscale_q;
 
-  // A dropped key still clears its beats, so it is a command with no read.
+  // A dropped key is sent as a command with no read because it must still clear its beats.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_valid_q <= 1'b0;

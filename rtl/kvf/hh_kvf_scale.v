@@ -178,7 +178,7 @@ module hh_kvf_scale (
   end
 
   // ROUTE OF ISSUED BURSTS
-  // The head is always valid when a beat returns, so the valid and count stay unused.
+  // The valid and count stay unused because the head is always valid when a beat returns.
   /* verilator lint_off UNUSEDSIGNAL */
   wire route_valid;
   wire [$clog2(ROUTE_DEPTH+1)-1:0] route_count;
@@ -294,7 +294,7 @@ module hh_kvf_scale (
       reg [1:0] pf_tail_q;
       wire [SBEAT_W-1:0] ram_rdata;
 
-      // Returns own the ring's one port, so a prefetch read waits for a free cycle.
+      // A prefetch read waits for a free cycle because returns own the ring's one port.
       wire read = !in_mine && resident_q[read_ptr_q]
           && ({1'b0, pf_count_q} + {2'b00, reading_q} < 3'd3);
       wire pop = scale_pop;

@@ -118,8 +118,8 @@ module hh_mrg_wr #(
   reg [BEAT_W-1:0] beat_q;  // record beat at which the next burst starts
   reg [BEAT_W-1:0] left_q;  // record beats not yet planned
 
-  // A slot stays full until its last beat is read, possibly after the planner has
-  // moved to the next pass, so a slot handed to the W side is marked taken.
+  // A slot handed to the W side is marked taken, because it stays full until its last
+  // beat is read, possibly after the planner has moved to the next pass.
   reg [NUM_ROWS-1:0] taken_q;
 
   wire head_fp32 = (wq_type == JOB_PARTITION);

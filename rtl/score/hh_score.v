@@ -190,8 +190,8 @@ module hh_score #(
 
   // KEY CHUNK REGISTER
   // The key enters from flops of its own so that the products and the exponent tree
-  // take the whole next cycle. Key elements past d are cleared here, so their
-  // products are zero whatever the query flops hold.
+  // take the whole next cycle. Key elements past d are cleared here to make
+  // their products zero whatever the query flops hold.
   integer r;
   wire [DOT_WIDTH-1:0] score_in_mask = deq_k_chunk ? score_mask1_q : score_mask0_q;
   wire [DOT_WIDTH*DEC_W-1:0] score_in_elem;

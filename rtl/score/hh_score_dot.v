@@ -55,8 +55,8 @@ module hh_score_dot #(
       wire nonzero = (q_mag != 0) && (k_mag != 0);
       wire signed [PE_W-1:0] pe = {2'b00, q_exp} + {k_exp[DEC_EXP_W-1], k_exp};
 
-      // Gate zero products so that unset query flops past d cannot reach the sum in
-      // simulation.
+      // The gate changes no value but keeps unset query flops past d out of the sum
+      // in simulation.
       assign dot_pm[j*PM_W+:PM_W] = (q_mag * k_mag) & {PM_W{nonzero}};
       // Exclude zero products
       assign dot_pe[j*PE_W+:PE_W] = nonzero ? pe : PE_NONE;
