@@ -1,4 +1,4 @@
-// Per-token scale reads on the M port, with K and V scale rings and prefetch.
+// Per-token scale reads with the K and V scale rings.
 module hh_kvf_scale (
     clk,
     rst_n,
@@ -100,7 +100,6 @@ module hh_kvf_scale (
   wire run_aborted = abort_vec[tag_q];
 
   assign sreq_pop = (state_q == ST_IDLE) && sreq_valid;
-  // An abort does not withdraw a request already presented.
   reg  ar_hold_q;
   wire issue_abort = run_aborted && !ar_hold_q;
   assign kvf_m_arvalid = (state_q == ST_ISSUE) && !issue_abort && route_room;
@@ -166,7 +165,7 @@ module hh_kvf_scale (
     end
   end
 
-  // The address registers are qualified by the issue state.
+  // Qualified by the issue state
   always @(posedge clk) begin
     if (sreq_pop) begin
       offset_q <= sreq[S_OFFSET_LSB+:ADDR_W];
@@ -179,8 +178,7 @@ module hh_kvf_scale (
   end
 
   // ROUTE OF ISSUED BURSTS
-  // This client has one ID, so its bursts return in issue order.
-  // The head is valid whenever a beat returns, as the bound checker asserts.
+  // The valid and count stay unused because the head is always valid when a beat returns.
   /* verilator lint_off UNUSEDSIGNAL */
   wire route_valid;
   wire [$clog2(ROUTE_DEPTH+1)-1:0] route_count;
@@ -296,7 +294,7 @@ module hh_kvf_scale (
       reg [1:0] pf_tail_q;
       wire [SBEAT_W-1:0] ram_rdata;
 
-      // Returns own the ring's one port, so a prefetch read waits for a free cycle.
+      // A prefetch read waits for a free cycle because returns own the ring's one port.
       wire read = !in_mine && resident_q[read_ptr_q]
           && ({1'b0, pf_count_q} + {2'b00, reading_q} < 3'd3);
       wire pop = scale_pop;
