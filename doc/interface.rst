@@ -93,17 +93,19 @@ offset name               access reset        description
 0x000  ID                 RO     0x48484154   "HHAT"
 0x004  VERSION            RO     0x00010000   major 1, minor 0
 0x008  CTRL               RW     0            bit 0 ENABLE, bit 1 QUIESCE
-0x00C  STATUS             RO     see below    engine state
+0x00C  STATUS             RO     0x00000005   engine state (see below)
 0x010  IRQ_STATUS         W1C    0            interrupt causes
 0x014  IRQ_ENABLE         RW     0            interrupt enables, same bits
 0x020  DRING_BASE_LO      RW     0            descriptor ring base [31:0], idle only
 0x024  DRING_BASE_HI      RW     0            descriptor ring base [47:32], idle only
-0x028  DRING_SIZE         RW     0            log2 of ring entries, idle only
+0x028  DRING_SIZE         RW     0            log2 of ring entries [3:0], idle
+                                              only
 0x02C  DRING_HEAD         RW     0            producer index [15:0]
 0x030  DRING_TAIL         RO     0            consumer index [15:0]
 0x040  CRING_BASE_LO      RW     0            completion ring base [31:0], idle only
 0x044  CRING_BASE_HI      RW     0            completion ring base [47:32], idle only
-0x048  CRING_SIZE         RW     0            log2 of ring entries, idle only
+0x048  CRING_SIZE         RW     0            log2 of ring entries [3:0], idle
+                                              only
 0x04C  CRING_PROD         RO     0            producer index [15:0]
 0x050  CRING_CONS         RW     0            consumer index [15:0]
 0x060  KPOOL_BASE_LO      RW     0            K pool base [31:0], idle only
@@ -134,12 +136,15 @@ offset name               access reset        description
 0x0C4  JOBS_FAILED        RO     0            entries written with the error bit
 ====== ================== ====== ============ ====================================
 
-The upper bits of a HI register above bit 15 are zero and ignore writes. So do
-bits of DRING_HEAD and CRING_CONS above bit 15, and the low bits of a base or
-stride register below its alignment. The base registers must be
-aligned (descriptor ring 64 bytes, completion ring 32 bytes, pools and scale
-arrays 4 KB), PAGE_STRIDE is a multiple of 4 KB and SCALE_STRIDE a multiple of
-256. The engine holds these rules itself by reading the low bits as zero.
+Bits that a register does not define read as zero and ignore writes. They
+include bits 31:16 of a HI register, of DRING_HEAD and of CRING_CONS, bits 31:4
+of DRING_SIZE and CRING_SIZE, the bits of CTRL, STATUS, IRQ_STATUS and
+IRQ_ENABLE outside their named fields, and the low bits of a base or stride
+register below its alignment. A write of 16 to a size register thus sets the
+size to 0. The base registers must be aligned (descriptor ring 64 bytes,
+completion ring 32 bytes, pools and scale arrays 4 KB), PAGE_STRIDE is a
+multiple of 4 KB and SCALE_STRIDE a multiple of 256. The engine holds these
+rules itself by reading the low bits as zero.
 
 STATUS:
 
@@ -149,7 +154,8 @@ bit   name       meaning
 0     IDLE       no job in flight and nothing outstanding on any port (reset 1)
 1     DRAINING   an aborted or rejected job is in flight and waits for its
                  outstanding responses
-2     QUIET      post-reset quiet interval (set on leaving reset)
+2     QUIET      post-reset quiet interval (reset 1, cleared after
+                 ``QUIET_CYCLES``)
 3     QUIESCED   CTRL.QUIESCE is set and IDLE has been reached
 10:8  JOBS       jobs in flight, 0 to 4
 ===== ========== ============================================================
@@ -184,14 +190,42 @@ DRING_BASE + 64 k. Completion slot k is at CRING_BASE + 32 k.
   engine reads is safe. The engine reads at most 2^n descriptors past TAIL,
   whatever HEAD holds.
 - The engine writes completion entries in descriptor order and advances
-  CRING_PROD after the entry's write response. It writes only while
-  CRING_PROD - CRING_CONS (mod 2^16) is less than 2^n, otherwise it waits. A
-  CRING_CONS write takes effect from the next cycle.
+  CRING_PROD after the entry's write response. It issues the entry of index i
+  only while i - CRING_CONS (mod 2^16) is less than 2^n, otherwise it waits.
+  Entries in flight count, so the ring never holds more than 2^n entries that
+  software has not released. A CRING_CONS write takes effect from the next
+  cycle.
 - A completion entry is written only after every output and partial-state
   write of its job has been acknowledged, so those writes are visible to a
   reader that has seen the entry.
-- A ring size of zero stops fetching (descriptor ring) or completion writes
-  (completion ring).
+
+The engine trusts the ring registers as software writes them. These settings
+have the following outcomes:
+
+============================= =================================================
+setting                       outcome
+============================= =================================================
+DRING_SIZE 0 (or 16)          No descriptor is fetched. HEAD writes are kept,
+                              and fetching starts from TAIL once a size of 1 to
+                              15 is written.
+CRING_SIZE 0 (or 16)          No completion entry is written. Jobs fetched
+                              meanwhile run, then wait for their entries with
+                              STATUS.IDLE clear, so the idle-only CRING_SIZE
+                              can no longer be written and only reset recovers.
+                              Software must size both rings before it sets
+                              CTRL.ENABLE.
+CRING_CONS ahead of the next  With CONS 1 to 2^16 - 2^n ahead of the next
+entry's index                 entry's index, the difference wraps to 2^n or
+                              more and the ring reads as full. The engine
+                              writes no entry, and the watchdog does not
+                              charge, until CONS is written back.
+ring size changed while idle  DRING_HEAD, DRING_TAIL, CRING_PROD and CRING_CONS
+                              keep their values. The next descriptor is read
+                              from slot TAIL mod 2^n and the next entry
+                              written to slot PROD mod 2^n of the new size, so
+                              software places descriptors from there. Only
+                              reset returns the indices to 0.
+============================= =================================================
 
 Descriptor
 ----------
@@ -417,11 +451,17 @@ combines, for every active row of every KV head, partitions PART_FIRST to
 PART_FIRST + PART_COUNT - 1 in that order, by the merge of the arithmetic
 specification, and writes the BF16 output.
 
-Every page a job needs is read once per job. A page is needed when it holds a
-key of at least one active row of the pass that reads it. The engine reads no
-page or scale that no row needs. Block-table entries are read in aligned
-32-byte beats, once per pass, so an entry outside the pass's range is read when
-it shares a beat with one inside it. Such an entry is never checked or used.
+The engine reads the pages of a pass entry by entry. A block-table entry is
+needed when its page holds a key of at least one active row of the pass, and
+the KV head's slice of that page, with its per-token scales, is read once for
+every needed entry. A page that one job's block table names in two entries is
+therefore read twice, once for the tokens of each entry, because the engine
+does not compare entries. Otherwise every page a job needs is read once per
+job. The engine reads no page or scale that no row needs.
+
+Block-table entries are read in aligned 32-byte beats, once per pass, so an
+entry outside the pass's range is read when it shares a beat with one inside
+it. Such an entry is never checked or used.
 
 The queries of every active row are read for a pass that has at least one key.
 A pass with no key reads no query.
@@ -483,10 +523,27 @@ Watchdog
 --------
 
 With WDOG_LIMIT = L above 0, a job is aborted with code WATCHDOG once it has
-been charged L cycles. A job is charged a cycle only while it is the oldest job
-without a completion entry and the completion ring has room, so a job that
-waits behind a long predecessor, on its fence, or on a full completion ring is
-not charged.
+been charged L cycles. Only the oldest job in flight is charged, and its count
+starts at 0.
+
+- Charging starts in the cycle after the job becomes the oldest job in flight,
+  that is when it has been dispatched and every earlier job's completion entry
+  has been written.
+- It pauses in every cycle in which the completion ring has no room, that is
+  while CRING_PROD - CRING_CONS (mod 2^16) is 2^n or more or CRING_SIZE is 0.
+- It stops when the job's work is done: every read and write of the job has
+  been answered and any fault of it has been recorded. The completion entry's
+  own write is not charged, because an aborted job would have to write its
+  entry too. Neither is the wait for room before it.
+
+A job that waits behind a long predecessor, on its fence, or as a descriptor
+read ahead is therefore not charged, and neither is a job whose work is done.
+The counter sees the done report and the ring's room a few cycles after the
+bus does, so a test keeps a margin of a few tens of cycles around L.
+
+A job that already carries an error code, such as a rejected job or one that
+drains after a fault, is charged in the same way but keeps its first code. The
+watchdog therefore never ends a drain.
 
 Jobs in flight and fences
 -------------------------

@@ -1100,9 +1100,30 @@ def scenario_shared_pages(seed):
     return case
 
 
+def scenario_repeated_page(seed):
+    """Block tables that name one page in several entries, each entry read for its own
+    tokens: a decode over two KV heads, a partition job whose partitions share the page
+    and its merge, and a per-token-scale decode whose two entries name one page."""
+    case = CaseBuilder(seed)
+    first, second, third = case.alloc_pages(3)
+    seq = case.add_sequence(75, 16, FP8, 128, heads=2,
+                            pages=[first, second, first, third, first])
+    case.submit(case.job(seq, group=8, kvheads=2))
+    part = case.submit(case.job(seq, opcode=P["JOB_PARTITION"], group=4, kvheads=2,
+                                part_pages=2, part_count=3))
+    case.submit(case.merge_job(part))
+    case.submit(case.job(seq, opcode=P["JOB_PREFILL"], group=2, tokens=4, qpos=30))
+    page = case.alloc_pages(1)[0]
+    seq = case.add_sequence(60, 32, INT8, 64, heads=1, smode=P["SMODE_TOKEN"],
+                            pages=[page, page])
+    case.submit(case.job(seq, group=4, smode=P["SMODE_TOKEN"]))
+    return case
+
+
 SCENARIOS.update({
     "latency_drop": (scenario_latency_drop, 46),
     "shared_pages": (scenario_shared_pages, 47),
+    "repeated_page": (scenario_repeated_page, 51),
 })
 
 

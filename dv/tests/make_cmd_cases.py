@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import os
+import re
 import struct
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -17,72 +18,51 @@ OUTST_K, OUTST_V, OUTST_M = 0x0A0, 0x0A4, 0x0A8
 CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT = 0x0B0, 0x0B4, 0x0B8, 0x0BC
 JOBS_DONE, JOBS_FAILED = 0x0C0, 0x0C4
 
-RESET_VALUES = {
-    ID: 0x48484154,
-    VERSION: 0x00010000,
-    CTRL: 0,
-    IRQ_STATUS: 0,
-    IRQ_ENABLE: 0,
-    DRING_BASE_LO: 0,
-    DRING_BASE_HI: 0,
-    DRING_SIZE: 0,
-    DRING_HEAD: 0,
-    DRING_TAIL: 0,
-    CRING_BASE_LO: 0,
-    CRING_BASE_HI: 0,
-    CRING_SIZE: 0,
-    CRING_PROD: 0,
-    CRING_CONS: 0,
-    KPOOL_BASE_LO: 0,
-    KPOOL_BASE_HI: 0,
-    VPOOL_BASE_LO: 0,
-    VPOOL_BASE_HI: 0,
-    POOL_PAGES: 0,
-    PAGE_STRIDE: 0,
-    KSCALE_BASE_LO: 0,
-    KSCALE_BASE_HI: 0,
-    VSCALE_BASE_LO: 0,
-    VSCALE_BASE_HI: 0,
-    SCALE_STRIDE: 0,
-    WDOG_LIMIT: 0,
-    OUTST_K: 0,
-    OUTST_V: 0,
-    OUTST_M: 0,
-    CWERR_INDEX: 0,
-    CWERR_WORD0: 0,
-    CWERR_WORD1: 0,
-    CWERR_COUNT: 0,
-    JOBS_DONE: 0,
-    JOBS_FAILED: 0,
-}
+
+def header_reset_values():
+    """Reset value of every register, by offset, from the C register header."""
+    offsets = {}
+    values = {}
+    with open(os.path.join(HERE, "..", "..", "sw", "hh_regs.h")) as handle:
+        for line in handle:
+            match = re.match(r"#define HH_REG_(\w+)\s+0x([0-9A-Fa-f]+)u", line)
+            if match:
+                offsets[match.group(1)] = int(match.group(2), 16)
+            match = re.match(r"#define HH_(\w+)_RESET\s+0x([0-9A-Fa-f]+)u", line)
+            if match:
+                values[match.group(1)] = int(match.group(2), 16)
+    if not offsets or set(offsets) != set(values):
+        raise SystemExit("hh_regs.h: every register needs exactly one reset value")
+    return {offsets[name]: values[name] for name in offsets}
+
+
+RESET_VALUES = header_reset_values()
 READ_ONLY = [ID, VERSION, STATUS, DRING_TAIL, CRING_PROD, OUTST_K, OUTST_V, OUTST_M,
              CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT, JOBS_DONE, JOBS_FAILED]
-# read-write registers: bits kept, and bits checked on read-back (the width of the
-# enable and size fields past their defined bits is not specified). Base and stride
-# bits below their alignment read as zero.
+# Bits each read-write register keeps. Every other bit reads as zero.
 FULL = 0xFFFFFFFF
 READ_WRITE = {
-    IRQ_ENABLE: (0xF, 0xF),
-    DRING_BASE_LO: (FULL & ~0x3F, FULL),
-    DRING_BASE_HI: (0xFFFF, FULL),
-    DRING_SIZE: (0xF, 0xF),
-    DRING_HEAD: (0xFFFF, FULL),
-    CRING_BASE_LO: (FULL & ~0x1F, FULL),
-    CRING_BASE_HI: (0xFFFF, FULL),
-    CRING_SIZE: (0xF, 0xF),
-    CRING_CONS: (0xFFFF, FULL),
-    KPOOL_BASE_LO: (FULL & ~0xFFF, FULL),
-    KPOOL_BASE_HI: (0xFFFF, FULL),
-    VPOOL_BASE_LO: (FULL & ~0xFFF, FULL),
-    VPOOL_BASE_HI: (0xFFFF, FULL),
-    POOL_PAGES: (FULL, FULL),
-    PAGE_STRIDE: (FULL & ~0xFFF, FULL),
-    KSCALE_BASE_LO: (FULL & ~0xFFF, FULL),
-    KSCALE_BASE_HI: (0xFFFF, FULL),
-    VSCALE_BASE_LO: (FULL & ~0xFFF, FULL),
-    VSCALE_BASE_HI: (0xFFFF, FULL),
-    SCALE_STRIDE: (FULL & ~0xFF, FULL),
-    WDOG_LIMIT: (FULL, FULL),
+    IRQ_ENABLE: 0xF,
+    DRING_BASE_LO: FULL & ~0x3F,
+    DRING_BASE_HI: 0xFFFF,
+    DRING_SIZE: 0xF,
+    DRING_HEAD: 0xFFFF,
+    CRING_BASE_LO: FULL & ~0x1F,
+    CRING_BASE_HI: 0xFFFF,
+    CRING_SIZE: 0xF,
+    CRING_CONS: 0xFFFF,
+    KPOOL_BASE_LO: FULL & ~0xFFF,
+    KPOOL_BASE_HI: 0xFFFF,
+    VPOOL_BASE_LO: FULL & ~0xFFF,
+    VPOOL_BASE_HI: 0xFFFF,
+    POOL_PAGES: FULL,
+    PAGE_STRIDE: FULL & ~0xFFF,
+    KSCALE_BASE_LO: FULL & ~0xFFF,
+    KSCALE_BASE_HI: 0xFFFF,
+    VSCALE_BASE_LO: FULL & ~0xFFF,
+    VSCALE_BASE_HI: 0xFFFF,
+    SCALE_STRIDE: FULL & ~0xFF,
+    WDOG_LIMIT: FULL,
 }
 IDLE_ONLY = [DRING_BASE_LO, DRING_BASE_HI, DRING_SIZE, CRING_BASE_LO, CRING_BASE_HI, CRING_SIZE,
              KPOOL_BASE_LO, KPOOL_BASE_HI, VPOOL_BASE_LO, VPOOL_BASE_HI, POOL_PAGES, PAGE_STRIDE,
@@ -235,11 +215,11 @@ def case_reg_reset():
     case = Case("reg_reset")
     case.settings += ["seed 1", "timeout 20000"]
     case.expect_reg(ID, RESET_VALUES[ID])
-    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET, 0x70F)
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET)
     for offset, value in RESET_VALUES.items():
         case.expect_reg(offset, value)
     case.line("wait 4200")
-    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.expect_reg(STATUS, STATUS_IDLE)
     return case
 
 
@@ -249,11 +229,11 @@ def case_reg_access():
     pattern = 0xA5C3_5A3C
 
     # read-write registers keep their bits
-    for offset, (bits, checked) in READ_WRITE.items():
+    for offset, bits in READ_WRITE.items():
         case.reg(offset, pattern)
-        case.expect_reg(offset, pattern & bits, checked)
+        case.expect_reg(offset, pattern & bits)
         case.reg(offset, ~pattern & FULL)
-        case.expect_reg(offset, ~pattern & bits, checked)
+        case.expect_reg(offset, ~pattern & bits)
         case.reg(offset, 0)
         case.expect_reg(offset, 0)
 
@@ -276,10 +256,10 @@ def case_reg_access():
 
     # control bits
     case.reg(CTRL, 0x3)
-    case.expect_reg(CTRL, 0x3, 0x3)
+    case.expect_reg(CTRL, 0x3)
     case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIESCED, 0x70B)
     case.reg(CTRL, 0)
-    case.expect_reg(CTRL, 0, 0x3)
+    case.expect_reg(CTRL, 0)
 
     # idle-only registers refuse writes while enabled
     case.reg(DRING_BASE_LO, DRING_BASE)
@@ -289,7 +269,7 @@ def case_reg_access():
         case.expect_reg(offset, DRING_BASE if offset == DRING_BASE_LO else 0)
     case.reg(CTRL, 0)
     case.reg(DRING_BASE_LO, pattern)
-    case.expect_reg(DRING_BASE_LO, pattern & READ_WRITE[DRING_BASE_LO][0])
+    case.expect_reg(DRING_BASE_LO, pattern & READ_WRITE[DRING_BASE_LO])
     return case
 
 
@@ -678,11 +658,170 @@ def case_drain():
     return case
 
 
+def case_ring_config():
+    # Ring sizes keep four bits, a consumer index ahead of the producer reads as a full
+    # ring, the indices run on across a change of ring size, and a job fetched while
+    # the completion ring has size 0 holds the engine until reset.
+    case = Case("ring_config")
+    case.settings += ["seed 12", "lat 100 200 100 200", "timeout 300000"]
+    case.slot(0, desc(tag=0x700))
+    case.zero_output(0)
+    subcode, fields = MALFORMED[3]
+    case.slot(1, desc(tag=0x701, **fields))
+    case.slot(2, desc(tag=0x702, out=OUT_ADDR + OUT_SPAN * 2))
+    case.zero_output(2)
+    for slot in (3, 4, 5):
+        case.slot(slot, desc(tag=0x700 + slot, out=OUT_ADDR + OUT_SPAN * slot))
+        case.zero_output(slot)
+    case.expect_cmpl += [
+        completion(0x700, 0),
+        completion(0x701, 1, ERR_DESC_MALFORMED, subcode),
+    ] + [completion(0x700 + index, index) for index in range(2, 6)]
+
+    # size registers keep bits 3:0
+    for offset in (DRING_SIZE, CRING_SIZE):
+        for value, kept in ((0x10, 0), (0x1F, 0xF), (0x12, 2)):
+            case.reg(offset, value)
+            case.expect_reg(offset, kept)
+
+    # a descriptor ring size of 16 is size 0, tried after the quiet interval
+    case.line("wait 4200")
+    case.setup(dring_log2=2, cring_log2=2, enable=False)
+    case.reg(DRING_SIZE, 0x10)
+    case.reg(CTRL, 1)
+    case.line("submit 2")
+    case.line("wait 3000")
+    case.expect_reg(DRING_TAIL, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(CTRL, 0)
+    case.reg(DRING_SIZE, 2)
+    case.reg(CTRL, 1)
+    case.line("wait_cmpl 2")
+
+    # consumer index one ahead of the producer
+    case.reg(CRING_CONS, 3)
+    case.line("submit 1")
+    case.line("wait 3000")
+    case.expect_reg(DRING_TAIL, 3)
+    case.expect_reg(CRING_PROD, 2)
+    case.expect_reg(STATUS, 1 << 8, 0x70F)
+    case.reg(CRING_CONS, 2)
+    case.line("wait_cmpl 3")
+
+    # larger rings, same indices
+    case.reg(CTRL, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(DRING_SIZE, 3)
+    case.reg(CRING_SIZE, 3)
+    case.reg(CTRL, 1)
+    case.line("submit 3")
+    case.line("wait_cmpl 6")
+    case.expect_reg(DRING_TAIL, 6)
+    case.expect_reg(CRING_PROD, 6)
+
+    # smaller rings, same indices: 6 and 7 sit in slots 0 and 1
+    case.reg(CTRL, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(DRING_SIZE, 1)
+    case.reg(CRING_SIZE, 1)
+    for index in (6, 7):
+        data = desc(tag=0x700 + index, out=OUT_ADDR + OUT_SPAN * index)
+        slot_addr = DRING_BASE + 64 * (index % 2)
+        case.line(f"mem {slot_addr:X} {hexbeat(data[:32])}")
+        case.line(f"mem {slot_addr + 32:X} {hexbeat(data[32:])}")
+        case.zero_output(index)
+        case.expect_cmpl.append(completion(0x700 + index, index))
+    case.reg(CTRL, 1)
+    case.line("submit 2")
+    case.line("wait_cmpl 8")
+    case.expect_reg(DRING_TAIL, 8)
+    case.expect_reg(CRING_PROD, 8)
+
+    # A completion ring size of 16 is size 0. The job fetched meanwhile keeps the engine
+    # busy, so the size cannot be written again and only reset recovers.
+    case.reg(CTRL, 0)
+    case.reg(CRING_SIZE, 0x10)
+    case.expect_reg(CRING_SIZE, 0)
+    data = desc(tag=0x708, out=OUT_ADDR + OUT_SPAN * 8)
+    case.line(f"mem {DRING_BASE:X} {hexbeat(data[:32])}")
+    case.line(f"mem {DRING_BASE + 32:X} {hexbeat(data[32:])}")
+    case.reg(CTRL, 1)
+    case.line("submit 1")
+    case.line("wait 3000")
+    case.expect_reg(DRING_TAIL, 9)
+    case.expect_reg(CRING_PROD, 8)
+    case.expect_reg(STATUS, 1 << 8, 0x70F)
+    case.reg(CTRL, 0)
+    case.reg(CRING_SIZE, 1)
+    case.expect_reg(CRING_SIZE, 0)
+    case.line("reset")
+    case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET)
+    case.expect_reg(DRING_TAIL, 0)
+    case.expect_reg(CRING_PROD, 0)
+    return case
+
+
+def case_watchdog_charge():
+    # Output writes take 3,000 cycles to be answered, and so does the completion write.
+    # A length-0 job is charged for its own writes but not for its completion entry,
+    # nor while the completion ring is full.
+    case = Case("watchdog_charge")
+    case.settings += ["seed 13", "lat 1 4 3000 3000", "timeout 200000"]
+    case.setup(dring_log2=3, cring_log2=1, enable=False)
+    case.slot(0, desc(tag=0x800))
+    abort = completion(0x800, 0, ERR_WATCHDOG)
+    case.expect_cmpl.append((abort, 0xFFFFFFFB))
+    case.slot(1, desc(tag=0x801, out=OUT_ADDR + OUT_SPAN))
+    case.zero_output(1)
+    case.expect_cmpl.append(completion(0x801, 1))
+    subcode, fields = MALFORMED[0]
+    for slot in (2, 3):
+        case.slot(slot, desc(tag=0x800 + slot, **fields))
+        case.expect_cmpl.append(completion(0x800 + slot, slot, ERR_DESC_MALFORMED, subcode))
+    case.slot(4, desc(tag=0x804, out=OUT_ADDR + OUT_SPAN * 4))
+    case.zero_output(4)
+    case.expect_cmpl.append(completion(0x804, 4))
+
+    # output writes outlast the limit
+    case.reg(WDOG_LIMIT, 2000)
+    case.reg(CTRL, 1)
+    case.line("submit 1")
+    case.line("wait_cmpl 1")
+
+    # the limit falls between the last output response and the entry's response
+    case.reg(CTRL, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(WDOG_LIMIT, 4500)
+    case.expect_reg(WDOG_LIMIT, 4500)
+    case.reg(CTRL, 1)
+    case.line("submit 1")
+    case.line("wait_cmpl 2")
+
+    # Two rejected jobs fill the ring. The next job then runs past the limit uncharged.
+    case.reg(CTRL, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(WDOG_LIMIT, 2000)
+    case.expect_reg(WDOG_LIMIT, 2000)
+    case.reg(CTRL, 1)
+    case.line("submit 2")
+    case.line("wait 8000")
+    case.expect_reg(CRING_PROD, 4)
+    case.line("submit 1")
+    case.line("wait 10000")
+    case.expect_reg(CRING_PROD, 4)
+    case.expect_reg(STATUS, 1 << 8, 0x70F)
+    case.expect_reg(OUTST_M, 0)
+    case.line("wait_cmpl 4")
+    case.line("wait_cmpl 5")
+    case.expect_reg(JOBS_FAILED, 3)
+    return case
+
+
 def main():
     for build in (case_reg_reset, case_reg_access, case_malformed_only, case_ring_wrap,
                   case_ring_index_wrap,
                   case_cmpl_order, case_irq, case_quiesce, case_reset_mid, case_ring_errors,
-                  case_ring_stop, case_drain):
+                  case_ring_stop, case_drain, case_ring_config, case_watchdog_charge):
         build().write()
 
 
