@@ -378,23 +378,30 @@ the tables are those that ``scripts/gen_pwl_tables.py`` prints.
   by e^(2x) relative and ln w high by e^(3x) / 3, at most 6.1e−6 and 5.1e−9
   at x = −6. The table adds a relative error below 2.3e−5 (2^−15.4) to e^x
   with no bias, and R and Q add half a unit of format W each. We evaluated
-  the rules of the tail in float64 at every x >> 8 of the band, with random
-  low bits. Against σ(x), w errs by at most 2.6e−5 (2^−15.2) relative, and
-  ln w errs by at most 9.8e−8 (2^−23.3) against ln σ(x). A first-order tail
-  (w = e^x, ln w = x − R) errs by up to 2.5e−3 and 3.1e−6, always in the same
-  direction. w and the carried 1 − w add up to 1 within 1.5 · 2^−24, and
-  their mean departure is 0.003 · 2^−24, so the output is not pulled either
-  way.
+  the model's ``exp_tail`` in float64 at every x >> 8 of the band (917,504
+  values), with random low bits. Against σ(x), w errs by at most 2.6e−5
+  (2^−15.2) relative, and ln w errs by at most 9.8e−8 (2^−23.3) against
+  ln σ(x). A first-order tail (w = e^x, ln w = x − R) errs by up to 2.5e−3
+  and 3.1e−6, always in the same direction. w and the carried 1 − w add up to
+  1 within 1.5 · 2^−24, and their mean departure over the band is
+  −0.0025 · 2^−24. This was a one-off run outside the make targets. ``make
+  test-model`` checks the same three bounds of the tail on a sample of the
+  band, not these figures.
 - Tail in a long flat row. An error of ln w stays in λ, and a weight that is
   too large shifts the output toward later keys. We ran the recurrence of one
-  substream in float64 with equal scores, so that key i sees x = −ln(i − 1)
-  and the tail starts at key 405, and with V = −1 before that key and +1 from
-  it on. Over the first 16,384 keys the largest error of o against the exact
-  mean is 2^−18.2 with the tables and roundings of this note (o updated in
-  float64 without rounding). With exact σ and ln σ above −6 and the tail
-  series alone it is 2^−18.8, where a first-order tail gives 2^−9.9 (near
-  key 730, about 2,900 keys of a row at S = 4). In that run the error of ln w at
-  key 16,384 is 4.9e−8, against 1.1e−4 for the first-order tail.
+  substream with equal scores, so that key i sees x = −ln(i − 1) and the
+  tail starts at key 405, and with V = −1 before that key and +1 from it on.
+  Each key takes x from the previous key's ln w, and o is updated in float64
+  without rounding. Over the first 16,384 keys the largest error of o against
+  the exact mean is 2^−18.2 with w and ln w from the model's ``weights`` and
+  1 − w taken exactly. With the carried 1 − w of that function, which the
+  engine uses, it is 2^−13.8. On the x of a flat row the carried word is
+  below 1 − w by 0.15 · 2^−24 on average, so each key shrinks o by that
+  fraction. With exact σ and ln σ above −6 and the tail series alone the error is
+  2^−18.8, where a first-order tail gives 2^−9.9 (near key 730, about 2,900
+  keys of a row at S = 4). In that run the error of ln w at key 16,384 is
+  4.9e−8, against 1.1e−4 for the first-order tail. These were one-off runs
+  outside the make targets, with the model's ``hh_arith`` for the first two.
 - Take. A key with x > 11 drops the earlier mass of its substream, at most
   e^−11 (2^−15.9) of it.
 - Drop. A dropped key holds at most σ(−20) = 2.1e−9 of its substream's sum,
