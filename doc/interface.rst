@@ -531,15 +531,16 @@ starts at 0.
   has been written.
 - It pauses in every cycle in which the completion ring has no room, that is
   while CRING_PROD - CRING_CONS (mod 2^16) is 2^n or more or CRING_SIZE is 0.
-- It stops when the job's work is done: every read and write of the job has
-  been answered and any fault of it has been recorded. The completion entry's
-  own write is not charged, because an aborted job would have to write its
-  entry too. Neither is the wait for room before it.
+- It stops once every read and write of the job has been answered and any
+  fault of the job has been recorded. The completion entry's own write is not
+  charged, because an aborted job would have to write its entry too. Neither
+  is the wait for room before it.
 
 A job that waits behind a long predecessor, on its fence, or as a descriptor
-read ahead is therefore not charged, and neither is a job whose work is done.
-The counter sees the done report and the ring's room a few cycles after the
-bus does, so a test keeps a margin of a few tens of cycles around L.
+read ahead is therefore not charged, and neither is a job whose reads and
+writes are all answered. The counter sees the last response and the ring's
+room a few cycles after the bus does, so a test keeps a margin of a few tens
+of cycles around L.
 
 A job that already carries an error code, such as a rejected job or one that
 drains after a fault, is charged in the same way but keeps its first code. The
