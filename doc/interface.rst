@@ -208,12 +208,11 @@ setting                       outcome
 DRING_SIZE 0 (or 16)          No descriptor is fetched. HEAD writes are kept,
                               and fetching starts from TAIL once a size of 1 to
                               15 is written.
-CRING_SIZE 0 (or 16)          No completion entry is written. Jobs fetched
-                              meanwhile run, then wait for their entries with
-                              STATUS.IDLE clear, so the idle-only CRING_SIZE
-                              can no longer be written and only reset recovers.
-                              Software must size both rings before it sets
-                              CTRL.ENABLE.
+CRING_SIZE 0 (or 16)          No descriptor is fetched, because a job could
+                              not write its completion entry. The engine stays
+                              idle, so CRING_SIZE can be written again, and
+                              fetching starts from TAIL once a size of 1 to 15
+                              is written.
 CRING_CONS ahead of the next  With CONS 1 to 2^16 - 2^n ahead of the next
 entry's index                 entry's index, the difference wraps to 2^n or
                               more and the ring reads as full. The engine

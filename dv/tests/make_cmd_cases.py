@@ -660,8 +660,8 @@ def case_drain():
 
 def case_ring_config():
     # Ring sizes keep four bits, a consumer index ahead of the producer reads as a full
-    # ring, the indices run on across a change of ring size, and a job fetched while
-    # the completion ring has size 0 holds the engine until reset.
+    # ring, the indices run on across a change of ring size, and a completion ring of
+    # size 0 stops fetches until it is sized again.
     case = Case("ring_config")
     case.settings += ["seed 12", "lat 100 200 100 200", "timeout 300000"]
     case.slot(0, desc(tag=0x700))
@@ -737,23 +737,29 @@ def case_ring_config():
     case.expect_reg(DRING_TAIL, 8)
     case.expect_reg(CRING_PROD, 8)
 
-    # A completion ring size of 16 is size 0. The job fetched meanwhile keeps the engine
-    # busy, so the size cannot be written again and only reset recovers.
+    # a completion ring size of 16 is size 0: nothing is fetched and the engine stays
+    # idle, so the size can be written again
     case.reg(CTRL, 0)
     case.reg(CRING_SIZE, 0x10)
     case.expect_reg(CRING_SIZE, 0)
     data = desc(tag=0x708, out=OUT_ADDR + OUT_SPAN * 8)
     case.line(f"mem {DRING_BASE:X} {hexbeat(data[:32])}")
     case.line(f"mem {DRING_BASE + 32:X} {hexbeat(data[32:])}")
+    case.zero_output(8)
+    case.expect_cmpl.append(completion(0x708, 8))
     case.reg(CTRL, 1)
     case.line("submit 1")
     case.line("wait 3000")
-    case.expect_reg(DRING_TAIL, 9)
+    case.expect_reg(DRING_TAIL, 8)
     case.expect_reg(CRING_PROD, 8)
-    case.expect_reg(STATUS, 1 << 8, 0x70F)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
     case.reg(CTRL, 0)
     case.reg(CRING_SIZE, 1)
-    case.expect_reg(CRING_SIZE, 0)
+    case.expect_reg(CRING_SIZE, 1)
+    case.reg(CTRL, 1)
+    case.line("wait_cmpl 9")
+    case.expect_reg(DRING_TAIL, 9)
+    case.expect_reg(CRING_PROD, 9)
     case.line("reset")
     case.expect_reg(STATUS, STATUS_IDLE | STATUS_QUIET)
     case.expect_reg(DRING_TAIL, 0)

@@ -325,6 +325,7 @@ module hh_cmd #(
       .regs_dring_base(regs_dring_base),
       .regs_dring_size(regs_dring_size),
       .regs_dring_head(regs_dring_head),
+      .regs_cring_size(regs_cring_size),
       .cmd_m_arvalid  (cmd_m_arvalid),
       .mp_cmd_arready (mp_cmd_arready),
       .cmd_m_araddr   (cmd_m_araddr),

@@ -9,6 +9,7 @@ module hh_cmd_fetch (
     regs_dring_base,
     regs_dring_size,
     regs_dring_head,
+    regs_cring_size,
 
     cmd_m_arvalid,
     mp_cmd_arready,
@@ -50,6 +51,7 @@ module hh_cmd_fetch (
   input [ADDR_W-1:0] regs_dring_base;
   input [RING_SIZE_W-1:0] regs_dring_size;
   input [RING_IDX_W-1:0] regs_dring_head;
+  input [RING_SIZE_W-1:0] regs_cring_size;
 
   // M PORT
   output cmd_m_arvalid;
@@ -82,7 +84,9 @@ module hh_cmd_fetch (
   wire [RING_IDX_W-1:0] ahead = next_q - tail_q;
   wire window_open = ((ahead & ~slot_mask) == {RING_IDX_W{1'b0}});
   wire pending = (next_q != regs_dring_head);
-  wire ring_on = (regs_dring_size != {RING_SIZE_W{1'b0}});
+  // Both rings must be sized, because a fetched job could not complete without
+  // an entry and would keep the idle-only CRING_SIZE from being written again.
+  wire ring_on = (regs_dring_size != {RING_SIZE_W{1'b0}}) && (regs_cring_size != {RING_SIZE_W{1'b0}});
 
   wire may_fetch = live && regs_enable && !regs_quiesce && ring_on && pending && window_open &&
       (credits_q != {CREDIT_W{1'b0}});
