@@ -165,6 +165,64 @@ module hh_kvf_slot_chk (
     held_count = 10'($countones(held_q));
   end
 
+  // LEDGER INVARIANTS
+  // The strengthening invariants of the hand-back proof, on the whole unit.
+  // K and V clear slots in order, so every slot's count of waiting
+  // reservations follows from its distance to the next K clear.
+  logic [8:0] k_next_q;  // next slot each port clears
+  logic [8:0] v_next_q;
+  logic held_bad;
+  logic waiting_bad;
+  logic v_line_bad;
+  logic [1:0] arrive_bad;
+  logic ahead_not_in;
+  logic v_line_not_in;
+
+  always_comb begin
+    int unread;
+    int ahead_count;
+    int v_pending;
+    int k_offset;
+    int v_offset;
+    int free_offset;
+    held_bad = 1'b0;
+    waiting_bad = 1'b0;
+    v_line_bad = 1'b0;
+    arrive_bad = '0;
+    ahead_not_in = 1'b0;
+    v_line_not_in = 1'b0;
+    ahead_count = int'(hh_kvf.u_ahead.ahead_count_q);
+    unread = ahead_count + int'(hh_kvf.u_plan.rob_used_q);
+    v_pending = int'(9'(k_next_q - v_next_q));
+    for (int s = 0; s < BEATS; s++) begin
+      k_offset = int'(9'(9'(s) - k_next_q));
+      v_offset = int'(9'(9'(s) - v_next_q));
+      free_offset = int'(9'(9'(s) - free_ptr_q));
+      if (held_q[s] != (free_offset < int'(hh_kvf.u_plan.rob_used_q))) held_bad = 1'b1;
+      if (int'(2'(rsv_q[s] - rd_q[0][s])) != int'(k_offset < unread) + int'(k_offset + BEATS < unread))
+        waiting_bad = 1'b1;
+      if (2'(rd_q[0][s] - rd_q[1][s]) != 2'(v_offset < v_pending)) v_line_bad = 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        if (2'(arr_q[p][s] - rd_q[p][s]) > 2'd1
+            || 2'(arr_q[p][s] - rd_q[p][s]) > 2'(rsv_q[s] - rd_q[p][s]))
+          arrive_bad[p] = 1'b1;
+      end
+      if (k_offset < ahead_count && (arr_q[0][s] == rd_q[0][s] || arr_q[1][s] == rd_q[1][s]))
+        ahead_not_in = 1'b1;
+      if (v_offset < v_pending && arr_q[1][s] == rd_q[1][s]) v_line_not_in = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_next_q <= '0;
+      v_next_q <= '0;
+    end else begin
+      if (clear[0]) k_next_q <= clear_addr[0] + 9'd1;
+      if (clear[1]) v_next_q <= clear_addr[1] + 9'd1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_ptr_q <= '0;
@@ -256,6 +314,32 @@ module hh_kvf_slot_chk (
   assert property (!read_empty[0]);
   a_read_v_resident :
   assert property (!read_empty[1]);
+
+  // Induction invariants of the hand-back proof. Slots handed back and not yet
+  // cleared hold both beats, and so do slots in the V line and the slot K clears.
+  a_free_at_ahead :
+  assert property (free_ptr_q == hh_kvf.u_ahead.ahead_ptr_q);
+  a_alloc_after_used :
+  assert property (alloc_q == 9'(free_ptr_q + hh_kvf.u_plan.rob_used_q));
+  a_held_window :
+  assert property (!held_bad);
+  a_waiting_count :
+  assert property (!waiting_bad);
+  a_v_clear_order :
+  assert property (clear[1] |-> clear_addr[1] == v_next_q);
+  a_v_line_count :
+  assert property (!v_line_bad);
+  a_arrive_k :
+  assert property (!arrive_bad[0]);
+  a_arrive_v :
+  assert property (!arrive_bad[1]);
+  a_ahead_in :
+  assert property (!ahead_not_in);
+  a_v_line_in :
+  assert property (!v_line_not_in);
+  a_clear_both_in :
+  assert property (clear[0] |-> arr_q[0][clear_addr[0]] != rd_q[0][clear_addr[0]]
+                   && arr_q[1][clear_addr[0]] != rd_q[1][clear_addr[0]]);
 
 endmodule
 

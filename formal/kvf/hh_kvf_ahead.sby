@@ -1,19 +1,18 @@
 [tasks]
-bounded
+full
 reach
 
 [options]
-bounded: mode bmc
+full: mode prove
 reach: mode cover
-bounded: depth 12
+full: depth 2
 reach: depth 10
 
 [engines]
-bounded: abc bmc3
-reach: smtbmc yices
+smtbmc yices
 
 [script]
-bounded: read_slang -I . hh_kvf_latency.v hh_kvf_ahead.v hh_kvf_ahead_prove.sv --top hh_kvf_ahead_prove
+full: read_slang -I . hh_kvf_latency.v hh_kvf_ahead.v hh_kvf_ahead_prove.sv --top hh_kvf_ahead_prove
 reach: read_slang -DREACH -I . hh_kvf_latency.v hh_kvf_ahead.v hh_kvf_ahead_prove.sv --top hh_kvf_ahead_prove
 prep -top hh_kvf_ahead_prove
 flatten

@@ -112,23 +112,23 @@ module hh_kvf_ahead_prove (
       .SPAN_BEATS  (SPAN),
       .AHEAD_BEATS (AHEAD)
   ) u_ahead (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .resident_k  (resident_k),
-      .resident_v  (resident_v),
-      .rd_clear    (k_clear_q),
-      .start_push  (start_push),
-      .start_pop   (start_pop),
-      .start_slot  (alloc_q),
-      .k_ar_take   (1'b0),
-      .k_ar_id     (5'd0),
-      .k_r_take    (1'b0),
-      .k_r_id      (5'd0),
-      .v_ar_take   (1'b0),
-      .v_ar_id     (5'd0),
-      .v_r_take    (1'b0),
-      .v_r_id      (5'd0),
-      .rob_free    (rob_free)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .resident_k(resident_k),
+      .resident_v(resident_v),
+      .rd_clear  (k_clear_q),
+      .start_push(start_push),
+      .start_pop (start_pop),
+      .start_slot(alloc_q),
+      .k_ar_take (1'b0),
+      .k_ar_id   (5'd0),
+      .k_r_take  (1'b0),
+      .k_r_id    (5'd0),
+      .v_ar_take (1'b0),
+      .v_ar_id   (5'd0),
+      .v_r_take  (1'b0),
+      .v_r_id    (5'd0),
+      .rob_free  (rob_free)
   );
 
   // LEDGER UPDATE
@@ -180,6 +180,42 @@ module hh_kvf_ahead_prove (
     end
   end
 
+  // CLEAR POINTERS
+  // K clears a slot one cycle after the reader passes it, and the V line
+  // clears the same slots V_LAG cycles later, in the same order.
+  reg [SLOT_W-1:0] k_clear_ptr;  // next slot K will clear
+  reg [SLOT_W-1:0] v_clear_ptr;  // next slot V will clear
+  reg [SLOT_W-1:0] v_line_addr[0:V_LAG-1];  // slot each V line stage must hold
+  reg [SLOT_W:0] v_pending;
+  reg [4:0] unread;  // reservations K has not read, handed back or not
+  reg [SLOT_W-1:0] k_offset;
+  reg [SLOT_W-1:0] v_offset;
+  reg [SLOT_W-1:0] free_offset;
+  reg [1:0] k_waiting[0:BEATS-1];
+  reg [BEATS-1:0] ahead_window;
+  reg [BEATS-1:0] v_window;
+  reg [BEATS-1:0] held_window;
+
+  always @(*) begin
+    k_clear_ptr = read_ptr_q - {{(SLOT_W - 1) {1'b0}}, k_clear_q};
+    v_pending   = {(SLOT_W + 1) {1'b0}};
+    for (i = 0; i < V_LAG; i = i + 1) begin
+      v_pending      = v_pending + {{SLOT_W{1'b0}}, v_clear_q[i]};
+      v_line_addr[i] = k_clear_ptr - v_pending[SLOT_W-1:0];
+    end
+    v_clear_ptr = k_clear_ptr - v_pending[SLOT_W-1:0];
+    unread = {2'b00, u_ahead.ahead_count_q} + {1'b0, used_q};
+    for (i = 0; i < BEATS; i = i + 1) begin
+      k_offset = i[SLOT_W-1:0] - k_clear_ptr;
+      v_offset = i[SLOT_W-1:0] - v_clear_ptr;
+      free_offset = i[SLOT_W-1:0] - free_ptr_q;
+      k_waiting[i] = (k_offset < unread) + (k_offset + BEATS < unread);
+      ahead_window[i] = (k_offset < u_ahead.ahead_count_q);
+      v_window[i] = (v_offset < v_pending);
+      held_window[i] = (free_offset < used_q);
+    end
+  end
+
   // PROPERTIES
   always @(posedge clk) begin
     started_q <= 1'b1;
@@ -205,6 +241,28 @@ module hh_kvf_ahead_prove (
         assert (!held_q[k_addr_q] || freed_now[k_addr_q]);
       // the V line reads only a beat of the reservation whose K was read
       if (v_clear) assert (resident_v[v_addr]);
+
+      // induction invariants
+      assert (free_ptr_q == u_ahead.ahead_ptr_q);
+      assert (u_ahead.ahead_ptr_q == k_clear_ptr + u_ahead.ahead_count_q);
+      assert (u_ahead.ahead_count_q <= AHEAD);
+      assert (alloc_q == free_ptr_q + used_q[SLOT_W-1:0]);
+      assert (held_q == held_window);
+      if (k_clear_q) assert (k_addr_q == k_clear_ptr);
+      for (i = 0; i < V_LAG; i = i + 1) begin
+        if (v_clear_q[i]) assert (v_addr_q[i] == v_line_addr[i]);
+      end
+      for (i = 0; i < BEATS; i = i + 1) begin
+        assert (rsv_q[i] - rd_k_q[i] == k_waiting[i]);
+        assert (rd_k_q[i] - rd_v_q[i] == {1'b0, v_window[i]});
+        assert (arr_k_q[i] - rd_k_q[i] <= 2'd1);
+        assert (arr_v_q[i] - rd_v_q[i] <= 2'd1);
+        assert (arr_k_q[i] - rd_k_q[i] <= rsv_q[i] - rd_k_q[i]);
+        assert (arr_v_q[i] - rd_v_q[i] <= rsv_q[i] - rd_v_q[i]);
+        if (ahead_window[i] || (k_clear_q && k_addr_q == i))
+          assert (resident_k[i] && resident_v[i]);
+        if (v_window[i]) assert (resident_v[i]);
+      end
     end
   end
 
