@@ -27,6 +27,20 @@ module hh_fifo_prop_chk #(
 
   always_comb head_ok = (expected.size() != 0) && (expected[0] === out_data);
 
+  // STORED ENTRIES
+  logic stored_ok;
+  int   write_slot;
+
+  always_comb begin
+    int slot;
+    stored_ok  = 1'b1;
+    write_slot = (int'(hh_fifo.rd_ptr_q) + int'(count)) % DEPTH;
+    for (int n = 0; n < DEPTH; n++) begin
+      slot = (int'(hh_fifo.rd_ptr_q) + n) % DEPTH;
+      if (n < expected.size() && hh_fifo.mem_q[slot] !== expected[n]) stored_ok = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected.delete();
@@ -42,6 +56,12 @@ module hh_fifo_prop_chk #(
   assert property (in_ready == (count != DEPTH));
   a_valid_when_held :
   assert property (out_valid == (count != 0));
+  a_ptr_range :
+  assert property (hh_fifo.rd_ptr_q < DEPTH && hh_fifo.wr_ptr_q < DEPTH);
+  a_ptr_gap :
+  assert property (int'(hh_fifo.wr_ptr_q) == write_slot);
+  a_stored :
+  assert property (stored_ok);
   a_order :
   assert property (out_valid |-> head_ok)
   else $error("%m: head %0d entries, out_data %h", expected.size(), out_data);

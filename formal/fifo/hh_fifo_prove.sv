@@ -31,16 +31,18 @@ module hh_fifo_prove (
   );
 
   // TRACKED ENTRY
-  // One push, chosen freely in the first cycle, is followed through the FIFO.
-  reg [4:0] pick;
-  reg [4:0] pushed_q;
-  reg [4:0] popped_q;
-  reg [7:0] tracked_q;
-  reg       tracked_valid_q;
-  reg       started_q;
+  // One push in every 32, chosen freely in the first cycle, is followed
+  // through the FIFO. Two of them are never held at once, so one copy of the
+  // data is enough.
+  reg  [4:0] pick;
+  reg  [4:0] pushed_q;
+  reg  [4:0] popped_q;
+  reg  [7:0] tracked_q;
+  reg        tracked_valid_q;
+  reg        started_q;
 
-  wire push = in_valid && in_ready;
-  wire pop = out_valid && out_ready;
+  wire       push = in_valid && in_ready;
+  wire       pop = out_valid && out_ready;
 
   initial started_q = 1'b0;
 
@@ -61,6 +63,20 @@ module hh_fifo_prove (
     end
   end
 
+  // STORED COPY
+  // The pointers wrap at DEPTH, which is not a power of two, so the slots
+  // are counted modulo DEPTH here.
+  wire [4:0] tracked_place = pick - popped_q;
+  reg  [2:0] tracked_slot;
+  reg  [2:0] write_slot;
+
+  always @(*) begin
+    tracked_slot = {1'b0, dut.rd_ptr_q} + tracked_place[2:0];
+    if (tracked_slot >= DEPTH) tracked_slot = tracked_slot - DEPTH;
+    write_slot = {1'b0, dut.rd_ptr_q} + {1'b0, count};
+    if (write_slot >= DEPTH) write_slot = write_slot - DEPTH;
+  end
+
   // PROPERTIES
   always @(posedge clk) begin
     assume (rst_n == started_q);
@@ -72,6 +88,14 @@ module hh_fifo_prove (
       if (pop && popped_q == pick) begin
         assert (tracked_valid_q);
         assert (out_data == tracked_q);
+      end
+
+      // induction invariants
+      assert (dut.rd_ptr_q < DEPTH && dut.wr_ptr_q < DEPTH);
+      assert (dut.wr_ptr_q == write_slot[1:0]);
+      if (tracked_place < count) begin
+        assert (tracked_valid_q);
+        assert (dut.mem_q[tracked_slot[1:0]] == tracked_q);
       end
     end
   end
