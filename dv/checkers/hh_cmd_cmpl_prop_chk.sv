@@ -8,6 +8,7 @@ module hh_cmd_cmpl_prop_chk (
     jobs_busy,
     jobs_done,
     jobs_index,
+    jobs_oldest,
     cmd_m_awvalid,
     mp_cmd_awready,
     cmd_m_awaddr,
@@ -35,6 +36,7 @@ module hh_cmd_cmpl_prop_chk (
   input logic [NUM_TAGS-1:0] jobs_busy;
   input logic [NUM_TAGS-1:0] jobs_done;
   input logic [NUM_TAGS*RING_IDX_W-1:0] jobs_index;
+  input logic [TAG_W-1:0] jobs_oldest;
   input logic cmd_m_awvalid;
   input logic mp_cmd_awready;
   input logic [ADDR_W-1:0] cmd_m_awaddr;
@@ -75,6 +77,27 @@ module hh_cmd_cmpl_prop_chk (
     end
   end
 
+  // TABLE WINDOW
+  // Busy tags run on from the oldest with consecutive descriptors, and the
+  // jobs whose entries are issued and not answered have finished.
+  wire [RING_IDX_W-1:0] issue_idx = hh_cmd_cmpl.issue_idx_q;
+  wire [RING_IDX_W-1:0] issued = issue_idx - b_count_q;
+  logic [TAG_W:0] busy_count;
+  logic table_ok;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    busy_count = (TAG_W + 1)'($countones(jobs_busy));
+    table_ok   = 1'b1;
+    for (int k = 0; k < NUM_TAGS; k++) begin
+      tag = jobs_oldest + TAG_W'(k);
+      if (jobs_busy[tag] != (k < int'(busy_count))) table_ok = 1'b0;
+      if (jobs_busy[tag] && jobs_index[tag*RING_IDX_W+:RING_IDX_W] != b_count_q + RING_IDX_W'(k))
+        table_ok = 1'b0;
+      if (k < int'(issued) && !(jobs_busy[tag] && jobs_done[tag])) table_ok = 1'b0;
+    end
+  end
+
   // ORDER AND UNIQUENESS
   a_entry_names_next_job :
   assert property (w_take |-> cmd_m_wdata[C_DINDEX_LSB+:C_DINDEX_W] == w_count_q && cmd_m_wlast);
@@ -94,6 +117,29 @@ module hh_cmd_cmpl_prop_chk (
   a_in_flight :
   assert property (RING_IDX_W'(w_count_q - b_count_q) <= NUM_TAGS &&
                    RING_IDX_W'(aw_count_q - b_count_q) <= NUM_TAGS);
+
+  // INDUCTION INVARIANTS
+  // Each issued entry is held on AW and W until taken, and entries in flight
+  // stay within the slots software has released.
+  a_issue_count :
+  assert property (issue_idx == aw_count_q + RING_IDX_W'(cmd_m_awvalid) &&
+                   issue_idx == w_count_q + RING_IDX_W'(cmd_m_wvalid));
+  a_issue_tag :
+  assert property (hh_cmd_cmpl.issue_tag_q == issue_idx[TAG_W-1:0] &&
+                   RING_IDX_W'(hh_cmd_cmpl.inflight_q) == issued);
+  a_oldest_answered :
+  assert property (jobs_oldest == b_count_q[TAG_W-1:0]);
+  a_alloc_after_busy :
+  assert property (hh_cmd.u_jobs.alloc_q == TAG_W'(jobs_oldest + busy_count));
+  a_issued_in_table :
+  assert property (issued <= RING_IDX_W'(busy_count) && table_ok);
+  a_ring_claimed :
+  assert property (RING_IDX_W'(issue_idx - regs_cring_cons) <= entries &&
+                   RING_IDX_W'(b_count_q - regs_cring_cons) <= RING_IDX_W'(issue_idx - regs_cring_cons));
+  a_entry_held :
+  assert property (cmd_m_wvalid |-> cmd_m_wdata[C_DINDEX_LSB+:C_DINDEX_W] == w_count_q);
+  a_slot_held :
+  assert property (cmd_m_awvalid |-> cmd_m_awaddr == slot_addr);
 
 endmodule
 

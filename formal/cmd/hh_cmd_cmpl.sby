@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 24
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -I . hh_cmd_cmpl.v hh_cmd_cmpl_prove.sv --top hh_cmd_cmpl_prove

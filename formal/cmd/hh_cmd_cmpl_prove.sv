@@ -142,6 +142,13 @@ module hh_cmd_cmpl_prove (
     end
   end
 
+  // TABLE WINDOW
+  // Tags from the oldest on hold consecutive descriptors, and those the unit
+  // has issued have finished.
+  wire [15:0] allocated = next_index_q - b_count_q;  // jobs in the table
+  wire [15:0] issued = dut.issue_idx_q - b_count_q;  // entries issued, not answered
+  reg  [ 1:0] tag_offset;
+
   // PROPERTIES
   always @(posedge clk) begin
     assume (rst_n == started_q);
@@ -167,6 +174,27 @@ module hh_cmd_cmpl_prove (
       assert (cmpl_retire == bvalid);
       assert (w_count_q - b_count_q <= 16'd4);
       assert (aw_count_q - b_count_q <= 16'd4);
+
+      // induction invariants
+      assert (dut.issue_idx_q == aw_count_q + {15'd0, cmd_m_awvalid});
+      assert (dut.issue_idx_q == w_count_q + {15'd0, cmd_m_wvalid});
+      assert ({13'd0, dut.inflight_q} == issued);
+      assert (dut.issue_tag_q == dut.issue_idx_q[1:0]);
+      assert (oldest_q == b_count_q[1:0]);
+      assert (alloc_q == next_index_q[1:0]);
+      assert (allocated <= NUM_TAGS);
+      assert (issued <= allocated);
+      assert (dut.issue_idx_q - cons_q <= entries);
+      assert (b_count_q - cons_q <= dut.issue_idx_q - cons_q);
+      if (cmd_m_wvalid) assert (cmd_m_wdata[DINDEX_LSB+:16] == w_count_q);
+      if (cmd_m_awvalid)
+        assert (cmd_m_awaddr == base_q + ({32'd0, aw_count_q & slot_mask} << SLOT_SHIFT));
+      for (t = 0; t < NUM_TAGS; t = t + 1) begin
+        tag_offset = t[1:0] - oldest_q;
+        assert (busy_q[t] == ({14'd0, tag_offset} < allocated));
+        if (busy_q[t]) assert (index_q[t] == b_count_q + {14'd0, tag_offset});
+        if ({14'd0, tag_offset} < issued) assert (done_q[t]);
+      end
     end
   end
 
