@@ -49,20 +49,20 @@ accuracy:
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
 # copy of the tree and run against the test that catches it.
-# Rows proved equivalent (dv/mutants/eqy) are proved again instead of run.
+# Rows proved equivalent (dv/mutants/eqy, dv/mutants/miter) are proved again
+# instead of run.
 # Waived survivors:
 # M15 sets a done report's valid flop to 1 in reset. It is read only together
 #     with busy_q of its tag, which resets to 0, and the equivalence checker
 #     finds no other partition that differs.
-# M09 lets a faulting job's end leave hh_kvf in the cycle of its own fault
-#     report instead of one cycle later. The fault still reaches hh_cmd long
-#     before the job's done report, so no order, code or result changes. It is
-#     not equivalent, because that cycle differs, and no test can see it.
-# Known survivors, listed in the README: M05 and M25 change a register only
-# while the logic that reads it ignores it, but are not proved. For M25 eqy
-# finds a difference only from a start state that no reset has reached.
+# M09 makes hh_kvf's gate hold a JOB_END while a fault of another tag is
+#     reported, and not while its own is. A job's own report still comes
+#     first, because its JOB_END also waits for out_release of the pass that
+#     read the faulting beat. What remains is a JOB_END held one cycle by
+#     another job's report, which changes no order, code or result, so no
+#     test can see it. It is not equivalent, because that cycle differs.
 MUTANT_WAIVED ?= M15 M09
-MUTANT_KNOWN ?= M05 M25
+MUTANT_KNOWN ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN)

@@ -213,17 +213,24 @@ def run_row(row, args):
 
 
 # EQUIVALENCE PROOFS
-# dv/mutants/eqy/<id>.eqy reads the original tree at {gold} and the mutated one
-# at {gate}. Only a proof that eqy reports as passed counts.
-PROOFS = "dv/mutants/eqy"
-PROVED = "equivalent (eqy)"
+# dv/mutants/eqy/<id>.eqy and dv/mutants/miter/<id>.sby read the original tree
+# at {gold} and the mutated one at {gate}. Only a proof that the tool reports as
+# passed counts.
+PROOFS = {
+    "equivalent (eqy)": ("dv/mutants/eqy", "eqy", "Successfully proved designs equivalent"),
+    "equivalent (sby)": ("dv/mutants/miter", "sby", "DONE (PASS"),
+}
+PROVED = tuple(PROOFS)
 
 
 def prove_row(row, args):
-    template = os.path.join(PROOFS, f"{row['id']}.eqy")
+    if row["result"] not in PROOFS:
+        return row, "no proof kind"
+    folder, tool, passed = PROOFS[row["result"]]
+    template = os.path.join(folder, f"{row['id']}.{tool}")
     if not os.path.exists(template):
         return row, "no proof file"
-    work = os.path.abspath(os.path.join(args.build, f"{row['id']}-eqy"))
+    work = os.path.abspath(os.path.join(args.build, f"{row['id']}-{tool}"))
     shutil.rmtree(work, ignore_errors=True)
     gate = os.path.join(work, "gate")
     shutil.copytree("rtl", os.path.join(gate, "rtl"))
@@ -231,21 +238,24 @@ def prove_row(row, args):
     if number is None:
         return row, "old text gone"
     row["line"] = str(number)
-    config = os.path.join(work, f"{row['id']}.eqy")
+    config = os.path.join(work, f"{row['id']}.{tool}")
     text = open(template).read()
     text = text.replace("{gold}", os.path.abspath(".")).replace("{gate}", gate)
     open(config, "w").write(text)
+    if tool == "eqy":
+        command = ["eqy", "-f", "-j", "1", "-d", os.path.join(work, "eqy"), config]
+    else:
+        command = ["sby", "-f", "-d", os.path.join(work, "sby"), config]
     try:
-        status = subprocess.run(["eqy", "-f", "-j", "1", "-d", os.path.join(work, "eqy"), config],
-                                cwd=work, capture_output=True, text=True,
+        status = subprocess.run(command, cwd=work, capture_output=True, text=True,
                                 timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
         return row, "proof timed out"
     except FileNotFoundError:
-        return row, "no eqy"
-    open(os.path.join(work, "eqy.log"), "w").write(status.stdout + status.stderr)
-    if status.returncode == 0 and "Successfully proved designs equivalent" in status.stdout:
-        return row, PROVED
+        return row, f"no {tool}"
+    open(os.path.join(work, f"{tool}.log"), "w").write(status.stdout + status.stderr)
+    if status.returncode == 0 and passed in status.stdout:
+        return row, row["result"]
     return row, "proof failed"
 
 
@@ -266,7 +276,7 @@ def run(args):
         # Rows marked equivalent are not simulated; their proof runs again instead.
         for row, outcome in pool.map(lambda r: prove_row(r, args), proved):
             note = ""
-            if outcome == PROVED:
+            if outcome in PROVED:
                 passed += 1
             elif outcome in LEAVES:
                 leaving.append((row["id"], outcome))
