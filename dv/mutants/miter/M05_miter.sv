@@ -7,6 +7,7 @@ module M05_miter (
     regs_dring_base,
     regs_dring_size,
     regs_dring_head,
+    regs_cring_size,
     mp_cmd_arready,
     mp_cmd_rvalid,
     mp_cmd_rdata,
@@ -34,6 +35,7 @@ module M05_miter (
   input [ADDR_W-1:0] regs_dring_base;
   input [RING_SIZE_W-1:0] regs_dring_size;
   input [RING_IDX_W-1:0] regs_dring_head;
+  input [RING_SIZE_W-1:0] regs_cring_size;
   input mp_cmd_arready;
   input mp_cmd_rvalid;
   input [M_DATA_W-1:0] mp_cmd_rdata;
@@ -73,6 +75,7 @@ module M05_miter (
       .regs_dring_base(regs_dring_base),
       .regs_dring_size(regs_dring_size),
       .regs_dring_head(regs_dring_head),
+      .regs_cring_size(regs_cring_size),
       .cmd_m_arvalid  (gold_arvalid),
       .mp_cmd_arready (mp_cmd_arready),
       .cmd_m_araddr   (gold_araddr),
@@ -111,6 +114,7 @@ module M05_miter (
       .regs_dring_base(regs_dring_base),
       .regs_dring_size(regs_dring_size),
       .regs_dring_head(regs_dring_head),
+      .regs_cring_size(regs_cring_size),
       .cmd_m_arvalid  (gate_arvalid),
       .mp_cmd_arready (mp_cmd_arready),
       .cmd_m_araddr   (gate_araddr),
