@@ -58,3 +58,6 @@ PNR_FLOW_CMD ?= $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v
 
 # Equivalence of a routed netlist with its RTL, proved or failed.
 EQUIV_CMD ?= tools/equiv.sh
+
+# Tools of this file that make ci calls. make tools-check fails when one is missing.
+REQUIRED_TOOLS := $(firstword $(SIM_CMD)) $(firstword $(ELAB_CMD))
