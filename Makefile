@@ -10,12 +10,23 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 ONLY ?=
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
+.PHONY: all ci tools-check lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
   gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv clean
 
 all: ci
 
 ci: lint elab test-model test accuracy coverage formal mutants
+
+# TOOLS CHECK
+CI_TOOLS := $(REQUIRED_TOOLS) verilator verilator_coverage slang sby eqy
+tools-check:
+	@status=0; \
+	for tool in $(CI_TOOLS); do \
+	  if ! command -v $$tool >/dev/null 2>&1; then \
+	    echo "tools-check: $$tool is not installed" >&2; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # LINT
 lint: lint-verilator lint-slang
