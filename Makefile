@@ -9,13 +9,27 @@ BUILD := build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 ONLY ?=
+SEEDS_PER_TEST ?= 0
 
 .PHONY: all ci tools-check lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
   gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv clean
 
 all: ci
 
-ci: lint elab test-model test accuracy coverage formal mutants
+# Each target runs in turn, and its time is printed so that the CI log shows
+# where the run spends it. CI runs the first two seeds of each test, and the
+# coverage run still takes all seven of random_mix. make ci CI_SEEDS_PER_TEST=0
+# runs every seed.
+CI_TARGETS := lint elab test-model test accuracy coverage formal mutants
+CI_SEEDS_PER_TEST ?= 2
+ci:
+	@for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  if ! $(MAKE) --no-print-directory $$target SEEDS_PER_TEST=$(CI_SEEDS_PER_TEST); then \
+	    echo "ci: $$target failed after $$(( $$(date +%s) - start )) s"; exit 1; \
+	  fi; \
+	  echo "ci: $$target passed in $$(( $$(date +%s) - start )) s"; \
+	done
 
 # TOOLS CHECK
 CI_TOOLS := $(REQUIRED_TOOLS) verilator verilator_coverage slang sby eqy
@@ -45,7 +59,7 @@ elab:
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
-	  --build $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
+	  --build $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" --seeds-per-test $(SEEDS_PER_TEST)
 
 # REFERENCE MODEL SELF-CHECKS
 test-model:

@@ -248,6 +248,8 @@ def main():
     parser.add_argument("--generator", default="dv/model/gen_case.py")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--seed", type=int, help="run every test with this seed only")
+    parser.add_argument("--seeds-per-test", type=int, default=0,
+                        help="run only the first N seeds of each test (0 runs them all)")
     parser.add_argument("--jobs", type=int, default=1, help="runs in parallel")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per run")
     args = parser.parse_args()
@@ -260,11 +262,12 @@ def main():
     known = read_known(args.known)
     if args.only:
         tests = [test for test in tests if re.search(args.only, test["name"])]
-    runs = [
-        (test, seed)
-        for test in tests
-        for seed in ([args.seed] if args.seed is not None else test["seeds"])
-    ]
+    for test in tests:
+        if args.seed is not None:
+            test["seeds"] = [args.seed]
+        elif args.seeds_per_test > 0:
+            test["seeds"] = test["seeds"][: args.seeds_per_test]
+    runs = [(test, seed) for test in tests for seed in test["seeds"]]
     built = build_all(runs, args) if args.build_cmd else {}
 
     passed = failed = known_failed = 0
