@@ -17,11 +17,10 @@ SEEDS_PER_TEST ?= 0
 all: ci
 
 # Each target runs in turn, and its time is printed so that the CI log shows
-# where the run spends it. CI runs the first two seeds of each test, and the
-# coverage run still takes all seven of random_mix. make ci CI_SEEDS_PER_TEST=0
-# runs every seed.
+# where the run spends it. CI runs every seed of every test. On a slower
+# machine make ci CI_SEEDS_PER_TEST=2 runs the first two seeds of each.
 CI_TARGETS := lint elab test-model test accuracy coverage formal mutants
-CI_SEEDS_PER_TEST ?= 2
+CI_SEEDS_PER_TEST ?= 0
 ci:
 	@for target in $(CI_TARGETS); do \
 	  start=$$(date +%s); \
