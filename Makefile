@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 ONLY ?=
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
-  gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv clean
+  gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv soak clean
 
 all: ci
 
@@ -70,6 +70,30 @@ mutants:
 # PROTOCOL MODEL (outside CI)
 model:
 	$(MAKE) -C model
+
+# SEED SOAK (outside CI)
+# The tests named in dv/tests/soak.txt run with their own options on every seed
+# of SOAK_SEEDS (for example 101-140 or 7,9,200-210), and ONLY narrows them. A
+# name that the test list lacks, or a selection left empty, fails the target
+# before any run.
+SOAK_SEEDS ?= 101-140
+SOAK_LIST := dv/tests/soak.txt
+SOAK_BUILD := $(BUILD)/soak
+soak:
+	mkdir -p $(SOAK_BUILD)
+	awk -v seeds='$(SOAK_SEEDS)' -v only='$(ONLY)' ' \
+	  /^[ \t]*(#|$$)/ { next } \
+	  FILENAME == ARGV[1] { order[++count] = $$1; next } \
+	  { $$3 = seeds; row[$$1] = $$0 } \
+	  END { \
+	    for (i = 1; i <= count; i++) { \
+	      if (!(order[i] in row)) { print "soak: no test " order[i]; exit 1 } \
+	      if (order[i] ~ only) { print row[order[i]] > "$(SOAK_BUILD)/tests.txt"; runs++ } \
+	    } \
+	    if (!runs) { print "soak: no test selected"; exit 1 } \
+	  }' $(SOAK_LIST) dv/tests/tests.txt
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
+	  --tests $(SOAK_BUILD)/tests.txt --build $(SOAK_BUILD) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
