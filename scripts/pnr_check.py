@@ -11,21 +11,29 @@ SLACK_LINE = re.compile(
     r"^(?P<corner>\w+) (?P<check>setup|hold) worst (?P<worst>-?[\d.]+) "
     r"total (?P<total>-?[\d.]+) endpoints (?P<endpoints>\d+)$"
 )
+LATENCY_LINE = re.compile(
+    r"^(?P<corner>\w+) clock latency min (?P<early>-?[\d.]+) max (?P<late>-?[\d.]+)$"
+)
 UNROUTED_LINE = re.compile(r"^unrouted (?P<count>\d+)$")
 DRC_METRIC = "detailedroute__route__drc_errors"
 
 
 def read_signoff(path, corners, errors):
     slacks = {}
+    latencies = {}
     unrouted = None
     for line in path.read_text().splitlines():
         slack = SLACK_LINE.match(line)
+        latency = LATENCY_LINE.match(line)
         count = UNROUTED_LINE.match(line)
         if slack:
             slacks[(slack["corner"], slack["check"])] = (
                 float(slack["worst"]),
                 float(slack["total"]),
+                int(slack["endpoints"]),
             )
+        elif latency:
+            latencies[latency["corner"]] = (float(latency["early"]), float(latency["late"]))
         elif count:
             unrouted = int(count["count"])
         else:
@@ -35,9 +43,11 @@ def read_signoff(path, corners, errors):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 errors.append(f"{path.name}: no {check} slack at {corner}")
+        if corner not in latencies:
+            errors.append(f"{path.name}: no clock latency at {corner}")
     if unrouted is None:
         errors.append(f"{path.name}: no unrouted-net count")
-    return slacks, unrouted
+    return slacks, latencies, unrouted
 
 
 def read_metric(path, key, errors):
@@ -70,7 +80,7 @@ def main():
         print("\n".join(errors))
         return 1
 
-    slacks, unrouted = read_signoff(signoff, args.corners, errors)
+    slacks, latencies, unrouted = read_signoff(signoff, args.corners, errors)
     drc = read_metric(route, DRC_METRIC, errors)
     cells = read_metric(final, "finish__design__instance__count__stdcell", errors)
     macros = read_metric(final, "finish__design__instance__count__macros", errors)
@@ -80,15 +90,20 @@ def main():
     # The cell count leaves out fill cells and counts tap cells.
     print(f"standard cells {cells}, macros {macros}, die area {die} um2")
     print(f"router DRC violations {drc}, unrouted nets {unrouted}")
-    for (corner, check), (worst, total) in sorted(slacks.items()):
-        print(f"{corner} {check}: worst slack {worst:.1f} ps, total negative {total:.1f} ps")
+    for corner, (early, late) in sorted(latencies.items()):
+        print(f"{corner} clock latency: {early:.1f} to {late:.1f} ps, skew {late - early:.1f} ps")
+    for (corner, check), (worst, total, endpoints) in sorted(slacks.items()):
+        print(
+            f"{corner} {check}: worst slack {worst:.1f} ps, total negative {total:.1f} ps "
+            f"over {endpoints} endpoints"
+        )
 
     # VERDICT
     if drc is not None and drc != 0:
         errors.append(f"{drc} router DRC violations")
     if unrouted:
         errors.append(f"{unrouted} unrouted nets")
-    for (corner, check), (worst, _) in sorted(slacks.items()):
+    for (corner, check), (worst, _, _) in sorted(slacks.items()):
         if worst < 0:
             errors.append(f"negative {check} slack at {corner}: {worst:.1f} ps")
 

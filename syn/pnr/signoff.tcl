@@ -26,6 +26,30 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CLOCK TREE LATENCY
+# Earliest and latest arrival of the rising edge at a register clock pin.
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -corner $corner -clock clk -digits 1
+  set text [sta::redirect_string_end]
+  set edge ""
+  set latency ""
+  foreach line [split $text "\n"] {
+    if {[regexp {^(rise|fall) -> } $line -> edge]} {
+      continue
+    }
+    if {$edge eq "rise" && [regexp {^\s*(-?[\d.]+)\s+(-?[\d.]+) latency$} $line -> early late]} {
+      set latency "min $early max $late"
+      break
+    }
+  }
+  if {$latency eq ""} {
+    puts $report "$corner clock latency not found"
+  } else {
+    puts $report "$corner clock latency $latency"
+  }
+}
+
 # UNROUTED NETS
 # A signal net with two or more pins and no wire has not been routed.
 set unrouted 0
