@@ -50,6 +50,7 @@ golden_x=free
 if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt"; then
   golden_x=dont_care
 fi
+wall_s=${EQUIV_WALL_S:-3600}
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$work/job.yaml" <<JOB
 input_paths:
@@ -65,13 +66,19 @@ clock: ['clk']
 reset: {rst_n: 0}
 reset_cycles: 4
 hints: ['in/stages']
-budget_wall_s: ${EQUIV_WALL_S:-3600}
+budget_wall_s: $wall_s
+budget_rss_gb: ${EQUIV_MEM_GB:-12}
 threads: ${EQUIV_THREADS:-4}
 report_json: report.json
 log_file: eqcheck.log
 JOB
 
 # PROOF
-# Exit 0 is a proof. A difference, a time-out or no answer fails.
+# Exit 0 is a proof. A difference, a time-out or no answer fails. The outer
+# limit ends a run that overshoots its own wall budget, with exit 124.
 cd "$work"
-eqcheck --config job.yaml
+status=0
+/usr/bin/time -f "eqcheck exit %x, wall %e s, peak memory %M kB" -o usage.txt \
+  timeout --kill-after=60 $((wall_s + 300)) eqcheck --config job.yaml || status=$?
+cat usage.txt
+exit $status
