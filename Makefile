@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 ONLY ?=
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
-  gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv clean
+  gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv-route pnr-equiv clean
 
 all: ci
 
@@ -147,10 +147,12 @@ PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
 PNR_REPORTS := $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
 PNR_LOGS := $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
 
-# pnr-check and pnr-equiv read the last flow run. Both run even if one fails.
+# pnr-check and the two proofs read the last flow run. Each runs even if
+# another fails.
 pnr: pnr-flow
 	status=0; \
 	  $(MAKE) pnr-check || status=1; \
+	  $(MAKE) pnr-equiv-route || status=1; \
 	  $(MAKE) pnr-equiv || status=1; \
 	  exit $$status
 
@@ -172,6 +174,11 @@ pnr-flow: pnr-synth
 
 pnr-check:
 	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --corners WC BC
+
+# The routed netlist against the netlist that the flow was given
+pnr-equiv-route:
+	$(EQUIV_CMD) --netlist $(PNR_DIR)/equiv_route $(PNR_TOP) $(PNR_RESULTS)/6_final.v \
+	  $(PNR_DIR)/synth/netlist.v
 
 pnr-equiv:
 	$(EQUIV_CMD) $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
