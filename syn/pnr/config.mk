@@ -32,13 +32,5 @@ export PLACE_DENSITY ?= 0.60
 # clock tree as well, because a repair pass on this block takes tens of minutes.
 export SKIP_CTS_REPAIR_TIMING = 1
 
-# Hold is repaired to 20 ps of slack because the detailed routes come out
-# faster than the global-route estimate, most on long hold-buffer chains.
-export HOLD_SLACK_MARGIN = 20
-
-# The setup repair keeps the synthesized logic and its pin order, so that the
-# routed netlist stays close to the stages that guide the equivalence proof.
-export SKIP_PIN_SWAP = 1
-
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)signoff.tcl

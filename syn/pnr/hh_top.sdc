@@ -6,10 +6,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # The port budgets are referenced to the clock as it reaches the registers, so
 # the virtual clock carries the tree's expected insertion delay as source
 # latency. The real clock gets the same figure as ideal latency until the tree
-# is built. 380 ps lies between the insertion delay at BC (0.25 to 0.34 ns)
-# and at WC (0.42 to 0.56 ns), so that outputs need little hold padding at BC
-# and inputs little at WC.
-set clk_insertion 380
+# is built. 450 ps lies above the tree's latest arrival at BC (0.34 ns) and
+# near its earliest at WC (0.42 ns), so that the inputs need little hold
+# padding at either corner. The outputs take about 0.2 ns of it at BC.
+set clk_insertion 450
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks clk_io]
 set_clock_latency $clk_insertion [get_clocks clk]
