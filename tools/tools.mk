@@ -6,7 +6,9 @@ SIM_CMD ?= poppy sim
 SIM_RUN_ARGS ?= --top {top} --seed {seed} -initreg random:{seed}
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net.
+# $(call ELAB_RUN,top,behavioural models of our own,file list)
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
+ELAB_RUN = $(ELAB_CMD) --top $(1) --ours $(2) -f $(3)
 
 SYNTH_CMD ?= gatesyn
 SYNTH_THREADS ?= 8
@@ -24,6 +26,9 @@ SYNTH_LIBS := \
 SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --threads $(SYNTH_THREADS) --blackbox fakeram7_64x256
+
+# $(call SYNTH_RUN,top,flags,sdc,file list,output folder): netlist.v and cells.txt
+SYNTH_RUN = $(SYNTH_CMD) --top $(1) $(2) --sdc $(3) -f $(4) -o $(5)/netlist.v --stat $(5)/cells.txt
 
 # Gate-level runs of the synthesized engine. The kit's cell models run without
 # their specify blocks, and without -initreg every flop and RAM word starts at X.
@@ -51,6 +56,11 @@ PNR_THREADS ?= 4
 PNR_SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --provable --threads $(PNR_THREADS) --blackbox fakeram7_64x256
+
+# $(call PNR_SYNTH_RUN,top,parameters NAME=VALUE,sdc,file list,output folder):
+# netlist.v, cells.txt and the stages folder
+PNR_SYNTH_RUN = $(SYNTH_CMD) --top $(1) $(foreach p,$(2),-G $(p)) $(PNR_SYNTH_FLAGS) --sdc $(3) \
+  --stages $(5)/stages -f $(4) -o $(5)/netlist.v --stat $(5)/cells.txt
 
 # The stock OpenROAD-flow-scripts flow with the router's own executable.
 PNR_FLOW_CMD ?= $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr) \
