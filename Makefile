@@ -53,7 +53,7 @@ lint-slang:
 # ELABORATION
 # Latches, combinational loops, undriven and multiply driven nets are refused.
 elab:
-	$(ELAB_CMD) --top $(TOP) --ours $(MACRO_MODELS) -f $(RTL_F)
+	$(call ELAB_RUN,$(TOP),$(MACRO_MODELS),$(RTL_F))
 
 # TESTS
 test:
@@ -135,8 +135,7 @@ UNIT_CHECK_ARGS ?=
 SYNTH_LOG = $(BUILD)/synth/$(UNIT)/synth.log
 synth-unit:
 	mkdir -p $(BUILD)/synth/$(UNIT)
-	$(SYNTH_CMD) --top $(UNIT) $(SYNTH_FLAGS) $(UNIT_FLAGS) --sdc $(UNIT_SDC) \
-	  -f $(RTL_F) -o $(BUILD)/synth/$(UNIT)/netlist.v --stat $(BUILD)/synth/$(UNIT)/cells.txt \
+	$(call SYNTH_RUN,$(UNIT),$(SYNTH_FLAGS) $(UNIT_FLAGS),$(UNIT_SDC),$(RTL_F),$(BUILD)/synth/$(UNIT)) \
 	  > $(SYNTH_LOG) 2>&1; \
 	  status=$$?; cat $(SYNTH_LOG); exit $$status
 	$(SYNTH_CHECK) $(SYNTH_LOG) --sdc $(UNIT_SDC) $(UNIT_CHECK_ARGS)
@@ -207,9 +206,7 @@ pnr: pnr-flow
 pnr-synth:
 	rm -rf $(PNR_DIR)/synth
 	mkdir -p $(PNR_DIR)/synth
-	$(SYNTH_CMD) --top $(PNR_TOP) $(foreach p,$(PNR_PARAMS),-G $(p)) $(PNR_SYNTH_FLAGS) \
-	  --sdc syn/pnr/hh_top.sdc --stages $(PNR_DIR)/synth/stages -f $(RTL_F) \
-	  -o $(PNR_DIR)/synth/netlist.v --stat $(PNR_DIR)/synth/cells.txt \
+	$(call PNR_SYNTH_RUN,$(PNR_TOP),$(PNR_PARAMS),syn/pnr/hh_top.sdc,$(RTL_F),$(PNR_DIR)/synth) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1; \
 	  status=$$?; tail -n 20 $(PNR_DIR)/synth/synth.log; exit $$status
 
