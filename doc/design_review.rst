@@ -5,7 +5,8 @@ Before design work the plan was reviewed by reviewers who had no part in it
 and who had only the requirements and the plan (DR-1 to DR-11). A second
 review of the plan added R2-1 and R2-2. Our own architecture, interface and
 arithmetic notes change the plan in places, so they were reviewed the same way
-(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model. Each
+(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model, and
+F-2 while the ring registers were specified in full. Each
 row gives the failing case, its severity, the fix or the reason for none, and
 the test or run that covers it. The status column says whether that test
 exists and passes in the current tree; the known-issues list in the README
@@ -132,8 +133,10 @@ carries every row that is not yet covered.
        waits on the fence and a watchdog sized for its own work aborts it.
      - medium
      - The watchdog counts only while the job is the oldest uncompleted one
-       and the completion ring has room.
-     - ``dr10_watchdog_fence``, and ``watchdog`` expecting the watchdog code
+       and the completion ring has room, and stops once every read and write
+       of the job is answered, before its completion entry is written.
+     - ``dr10_watchdog_fence``, ``watchdog_charge``, and ``watchdog``
+       expecting the watchdog code
      - passes
    * - DR-11
      - A K response is lost. The watchdog aborts the job, but the drain waits
@@ -274,4 +277,15 @@ carries every row that is not yet covered.
        checks it at elaboration and checks every hand-back at run time.
      - ``make model`` (``kvf_rob``, which fails with ``V_LAG`` set to 5),
        ``make formal`` (``hh_kvf_ahead``), ``kvf_latency_drop``
+     - passes
+   * - F-2
+     - Software enables the engine with CRING_SIZE 0 (or writes 16, which
+       keeps 0). A fetched job can never write its completion entry, so the
+       engine never turns idle, and the idle-only CRING_SIZE can no longer be
+       written. Only reset recovers.
+     - medium
+     - Descriptor fetches wait while either ring has size 0, so the engine
+       stays idle and the size can be written again.
+     - ``ring_config`` (a descriptor submitted with CRING_SIZE 0, then the
+       ring sized and the job completed)
      - passes
