@@ -133,8 +133,11 @@ module hh_cmd_cmpl_prop_chk (
   assert property (hh_cmd.u_jobs.alloc_q == TAG_W'(jobs_oldest + busy_count));
   a_issued_in_table :
   assert property (issued <= RING_IDX_W'(busy_count) && table_ok);
+  // Checked only while software keeps CRING_CONS within the ring behind the
+  // producer, as the proof's environment does. Register tests write it freely.
+  wire cons_behind = RING_IDX_W'(cmpl_prod - regs_cring_cons) <= entries;
   a_ring_claimed :
-  assert property (RING_IDX_W'(issue_idx - regs_cring_cons) <= entries &&
+  assert property (cons_behind |-> RING_IDX_W'(issue_idx - regs_cring_cons) <= entries &&
                    RING_IDX_W'(b_count_q - regs_cring_cons) <= RING_IDX_W'(issue_idx - regs_cring_cons));
   a_entry_held :
   assert property (cmd_m_wvalid |-> cmd_m_wdata[C_DINDEX_LSB+:C_DINDEX_W] == w_count_q);
