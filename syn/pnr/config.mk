@@ -32,10 +32,5 @@ export PLACE_DENSITY ?= 0.60
 # clock tree as well, because a repair pass on this block takes tens of minutes.
 export SKIP_CTS_REPAIR_TIMING = 1
 
-# Hold is repaired to 75 ps of slack, because the detailed routes come out
-# faster than the global-route estimate (up to 61 ps at BC behind long chains
-# of hold buffers) and the flow has no hold repair after detailed routing.
-export HOLD_SLACK_MARGIN = 75
-
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)signoff.tcl
