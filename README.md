@@ -71,6 +71,9 @@ It runs these targets, each of which fails on any failure:
 | `make formal` | SymbiYosys proofs (`formal/README.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` and the equivalence proofs of the rows no test can kill |
 
+`.ci/run` first runs `make tools-check`, which fails if a tool that these
+targets call is missing.
+
 These run outside CI. The tools each step uses are listed in
 `tools/README.rst`.
 
@@ -79,8 +82,9 @@ These run outside CI. The tools each step uses are listed in
 | `make synth` | synthesis of the shipped 8 × 128 engine at the ASAP7 slow corner against `syn/hh_top.sdc`, with flat runs of `hh_out_row` and `hh_score`; fails on any missed clock |
 | `make synth-unit UNIT=<module>` | synthesis of one module against `syn/unit.sdc` |
 | `make gate` | the engine's synthesized netlist from X: reset check and one decode job, bit-exact (`dv/gate/README.rst`) |
-| `make pnr` | synthesis, layout and report check at reduced size, and the equivalence proof of the routed netlist (`syn/pnr/README.rst`) |
+| `make pnr` | synthesis, layout and report check at reduced size, and the routed netlist's equivalence proofs against the synthesized netlist and the RTL (`syn/pnr/README.rst`) |
 | `make model` | the Murphi protocol models |
+| `make soak SOAK_SEEDS=101-140` | the seeded top-level tests of `dv/tests/soak.txt` on a range of new seeds, with the checks of `make test` |
 
 ## Measured results
 
@@ -100,7 +104,9 @@ These run outside CI. The tools each step uses are listed in
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
 | fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,269 | `make test` (`read_errors`, `out_of_pool`, `dr4_late_bt_error`) |
 | line and branch coverage from a random initial state, and the 61 cover points | 90 % | 99.4 % lines, 98.6 % branches, 61 points hit | `make coverage` |
-| mutants | every row killed or proved, at most 2 waived | 30 rows: 24 killed, 2 proved equivalent by eqy (M24, M31), 2 waived (M09, M15), 2 survive (known issue) | `make mutants` |
+| formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
+| mutants | every row killed or proved, at most 2 waived | 30 rows: 24 killed, 4 proved equivalent (M24 and M31 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| seed soak: 47 top-level tests on 5 to 40 new seeds each, 762 runs | no failure | no design failure; `reset_mid` needed a stricter case so that a response crosses the reset on every seed | `make soak` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -111,17 +117,19 @@ margin of the stream figures over their floors.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,081,137 cells (813,461 registers), area 933,636 µm², worst setup slack +3 ps | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,083,136 cells (813,461 registers), area 933,599 µm², worst setup slack +5 ps | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
 | `hh_score` flat, 3,000 ps | 783,341 cells, worst setup slack +2 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 70 SRAM macros): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | -219.0 ps / +503.2 ps (known issue) | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | -328.2 ps / -246.0 ps (known issue) | `make pnr` |
-| routed netlist against its RTL | not proved (known issue) | `make pnr` |
+| layout at 1 × 32 (whole engine, 72 SRAM macros): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | -23.2 ps (2 endpoints) / +379.5 ps (known issue) | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +14.1 ps / -47.9 ps (878 endpoints, known issue) | `make pnr` |
+| routed netlist against the synthesized netlist | equivalent | `make pnr-equiv-route` |
+| routed netlist against its RTL | no answer within 4,500 s (known issue) | `make pnr-equiv` |
 
-The engine is too large to synthesize flat in 24 GB, so the engine run keeps
+The engine is too large to synthesize flat on our machine (a flat run went
+past 15 GB and was stopped by the kernel), so the engine run keeps
 `hh_out_lane` whole and places it 1,024 times. That run does not time paths
 across the lane's borders, and `make synth` times them in the flat run of
 `hh_out_row`. The synthesis tool trades spare time for area, so its slack is
@@ -132,65 +140,68 @@ The layout places and routes the whole engine at `NUM_ROWS` = 1 and
 with its two 1,024-bit read ports and reorder buffers, does not shrink with
 the parameters, and 32 lanes is the smallest size at which synthesis keeps
 every reorder-buffer macro. Laying out units alone would need port budgets
-that the design does not define. `syn/pnr/README.rst` gives the figures.
+that the design does not define. The layout's port budgets are the same as
+those of synthesis, but they are referenced to the clock as it reaches the
+registers (a virtual clock with 450 ps of source latency), and hold keeps 50
+ps of uncertainty where setup keeps 100 ps. Both are our decisions, and
+`syn/pnr/README.rst` gives their reasons and the figures.
 
 ## Known issues
 
-- Layout (`make pnr`) misses timing. Hold fails by 328.2 ps at WC and 246.0
-  ps at BC, from `axm_rvalid` to `u_mport.r_valid_s1`: inputs held 50 ps past
-  the ideal clock edge meet a clock tree of 0.50 to 0.65 ns, the 100 ps
-  uncertainty applies to hold on every path, and the hold repair stops at its
-  buffer limit. Setup fails by 219.0 ps at WC on an input padded for that hold.
-  Before the hold repair the worst setup paths were the outputs `axv_rready`,
-  `axk_rready` and `axm_arvalid` (-98.8 ps), which logic drives after the
-  registers. Closing this needs those outputs registered and a decision on how
-  the port budgets see the clock tree. Two runs were made.
-- The routed netlist is not proved equal to its RTL. A run whose job did not
-  name the reset ended with no answer after 33 minutes. With the reset named,
-  the routed `hh_cmd` alone is proved in seconds, and the run of the whole
-  engine was not taken to its end.
-- Throughput margins are thin. The streams sit near 90.5 % of one key per
-  cycle, or of one key every two cycles, against floors of 90 %, and seeds
-  differ by about half a percent. `perf_tok_d256` (d = 256, FP8, per-token
-  scales) lands at 0.449 against 0.45 on its seed and is listed in
-  `dv/tests/known_issues.txt`. In the stream runs the port moves one beat per
-  cycle and the memory model, which serves due bursts in random order, then
-  delays some bursts past 500 cycles. About 1.7 % more is lost at each pass
-  end, where the gate waits for the output array to be released.
-- Synthesis margins are thin. The engine run meets 3,000 ps by 3 ps and the
-  flat `hh_score` run by 2 ps, where equivalent builds moved by up to 60 ps. In
-  `hh_wgt` the loop path from the substream select through the first stage of
-  the shared adder meets by 12 ps and missed by 64 ps with an equivalent
-  rewrite of that adder.
+- Layout (`make pnr`) misses timing. On the shipped RTL, with the port
+  budgets referenced to the clock at the registers, 878 endpoints miss hold
+  at BC by up to 47.9 ps and two inputs padded for that hold miss setup at
+  WC by up to 23.2 ps. The hold repair runs after global routing, the routed
+  wires are faster than its estimate, and the flow has no repair after
+  detailed routing. The best run, with the same settings on the RTL before
+  the completion-ring gate (one term in `hh_cmd_fetch`), met setup at both
+  corners and missed hold at BC by 60.8 ps. The clock tree moved by about 60
+  ps between those two runs. Five runs have been made, two of them with the
+  earlier constraints, and a larger hold margin ran the repair out of
+  buffers (`syn/pnr/README.rst`).
+- The routed netlist is proved equal to the synthesized netlist, register by
+  register, but the proof against the RTL gives no answer on the whole engine
+  (exit 2 after 4,364 s and 8.4 GB on the first run's routed netlist, and
+  after 3,586 s on its synthesized netlist). A proof unit by unit needs a layout synthesis that keeps the unit
+  borders, which has not been set up.
+- `perf_tok_d256` (d = 256, FP8, per-token scales) lands at 0.449 against its
+  floor of 0.45 and is listed in `dv/tests/known_issues.txt`. The margins of
+  the other streams are thin: they sit near 90.5 % of one key per cycle, or
+  of one key every two cycles, against floors of 90 %, and seeds differ by
+  about half a percent. In the stream runs the port moves one beat per cycle,
+  and the memory model, which serves due bursts in random order, delays some
+  bursts past 500 cycles. About 1.7 % more is lost at each pass end, where
+  the gate waits for the output array to be released.
+- A lone single-KV-head decode lands at 0.79 keys per cycle and is reported,
+  not held to the 0.90 floor. Its tail holds two write-response latencies
+  (outputs, then the completion entry). At the memory model's mean latency
+  of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
+  The floor is measured on streams of jobs and on one job over eight KV heads.
+- Synthesis margins are thin. The engine run meets 3,000 ps by 5 ps and the
+  flat `hh_score` run by 2 ps, where equivalent builds moved by up to 60 ps.
+  In `hh_wgt` the loop path from the substream select through the first
+  stage of the shared adder meets by 12 ps and missed by 64 ps with an
+  equivalent rewrite of that adder.
 - The engine is synthesized with `hh_out_lane` kept whole, because a flat run
-  needs more than 16 GB. Paths across the lane's borders are timed by the
-  flat `hh_out_row` run at the unit budget of `syn/unit.sdc`, not in the
-  engine's own run.
-- BF16 rounding alone: the BF16 output's 99.9th-percentile error is 2.5e-3 of
-  max abs(V) (INT8, 1,024 keys, spread 40), above 2^-9. The FP32 result it is
-  rounded from meets the target, and the output is checked to be its exact
-  rounding.
-- Accuracy outside the stated domain of the arithmetic note: products that
-  cancel in the aligned window (error 6.1e-2 of max abs(V)), scores near 2^17
-  (3.8e-3) and V scales below 2^-97. `make accuracy` reports the first two.
-- A lone single-KV-head decode lands at 0.79 keys per cycle, because its tail
-  holds two write-response latencies (outputs, then the completion).
+  went past 15 GB and was stopped. Paths across the lane's borders are timed
+  by the flat `hh_out_row` run at the unit budget of `syn/unit.sdc`, not in
+  the engine's own run.
+- The BF16 output's 99.9th-percentile error is 2.5e-3 of max abs(V) (INT8,
+  1,024 keys, spread 40), above 2^-9, from the BF16 rounding alone. The FP32
+  result it is rounded from meets the target, and the output is checked to be
+  its exact rounding.
+- Accuracy outside the stated domain of the arithmetic note is not held to
+  the target. Products that cancel in the aligned window reach an error of
+  6.1e-2 of max abs(V) and scores near 2^17 reach 3.8e-3 (`make accuracy`
+  reports both), and V scales below 2^-97 are not covered.
 - Merge jobs merge one row at a time at M-port rate. They have no throughput
   target.
 - Reduced `DOT_WIDTH` builds elaborate, but key assembly is meaningful only at
   128, so reduced sizes are for layout only.
-- The watchdog charges a job until hh_mrg reports it done, not until its
-  completion entry's write response.
-- Two mutants survive (`dv/mutants/mutants.tsv`). M05 (the descriptor capture
-  register also written on idle cycles and on a burst's second beat) and M25
-  (the reset value of a read-out field that its consumer reads only with its
-  valid) look equivalent but are not proved. For M25, eqy finds a difference
-  only from a start state that no reset has reached. M09 is waived: it moves
-  a faulting job's end one cycle earlier, which no test can see.
-- The early hand-back of reorder-buffer spans is proved bounded (12 cycles at
-  8 slots), not in full, because the full proof did not converge in ten
-  minutes. The slot-reuse protocol model and the bound checkers cover it
-  beyond that depth.
+- Two mutants are waived (`Makefile`, `dv/mutants/mutants.tsv`). M15 sets a
+  done report's valid flop in reset, which is read only with a busy flag that
+  resets to 0. M09 holds one job's end for a cycle while another job's fault
+  is reported, and no order, code or result changes.
 - In `kvf_latency_drop` only V beats return into slots whose earlier beat is
   still unread, never K beats. The START-wait assertion of the entry gate is
   rarely stressed in simulation. Its formal proof holds.
@@ -198,23 +209,34 @@ that the design does not define. `syn/pnr/README.rst` gives the figures.
   constants start known rather than at X.
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
-- `.ci/run` takes 37 minutes on eight cores against an aim of half an hour,
-  and about 76 minutes of CPU time on two. The coverage runs use four
-  processes whatever the machine has.
 
 ## Release
 
 This is not a release. Synthesis at full size meets 3.0 ns and the gate-level
-runs pass, but the layout misses setup and hold, the routed netlist has no
-equivalence proof, and `perf_tok_d256` is below its floor (see the known
+runs pass, but the layout misses timing, the routed netlist has no proof
+against the RTL, and `perf_tok_d256` is below its floor (see the known
 issues). No known issue is data corruption, a hang or a missing feature.
 
 ## CI
 
-`.ci/run` installs its packages into a virtual environment and runs `make
-ci`. In a clean clone with an empty HOME on an eight-core machine it passed in
-37 minutes of wall time and 152 minutes of CPU time: lint, elaboration and the
-model's self-checks took about 2 minutes, `make test` (122 runs) 11,
-`make accuracy` 2, `make coverage` 17 with its Verilator build, `make formal`
-2 and `make mutants` 7. On a two-core machine the CPU time alone comes to
-about 76 minutes. That run has not been made.
+`.ci/run` installs its packages into a virtual environment, checks the tools
+(`make tools-check`) and runs `make ci`, which runs each target in turn and
+prints its time. In a clean clone with an empty HOME on an eight-core
+machine, while a layout run shared it, the final tree passed in 27 minutes of
+wall time and 118 minutes of CPU time.
+
+| target | wall time on eight cores |
+| --- | --- |
+| `make lint`, `make elab`, `make test-model` | 1.3 minutes |
+| `make test` (127 runs, one of them the listed known issue) | 10.5 minutes |
+| `make accuracy` | 2.7 minutes |
+| `make coverage` (Verilator build and 27 runs) | 5.2 minutes |
+| `make formal` | 1.6 minutes |
+| `make mutants` | 5.4 minutes |
+
+On two cores, with the other six of the machine loaded, a run of the same
+targets took 48 minutes of wall time and 86 minutes of CPU time. That run took
+the first two seeds of each test. Every seed, which CI now runs, adds about
+2.5 minutes there, and `make ci CI_SEEDS_PER_TEST=2` takes the first two
+again. The coverage build compiles its evaluation code at -O1, because its
+runs took seven times as long at -O0.
