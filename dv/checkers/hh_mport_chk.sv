@@ -2,6 +2,7 @@
 module hh_mport_chk (
     input logic clk,
     input logic rst_n,
+    input logic [1:0] port_mode,
 
     input logic cmd_m_arvalid,
     input logic mp_cmd_arready,
@@ -66,6 +67,10 @@ module hh_mport_chk (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // Responses are checked only while the port is live, because those of the
+  // quiet interval may answer requests issued before reset.
+  wire live = (port_mode == 2'd2);
 
   // CLIENT REQUESTS HELD UNTIL TAKEN
   a_cmd_ar_hold :
@@ -226,17 +231,21 @@ module hh_mport_chk (
     end else begin
       for (int i = 0; i < 8; i++) begin
         rd_outst[i] <= rd_outst[i] + ((mp_arvalid && mg_arready && mp_arid == i) ? 1 : 0) -
-            ((mg_rvalid && mg_rlast && mg_rid == i) ? 1 : 0);
+            ((live && mg_rvalid && mg_rlast && mg_rid == i) ? 1 : 0);
         wr_outst[i] <= wr_outst[i] + ((mp_awvalid && mg_awready && mp_awid == i) ? 1 : 0) -
-            ((mg_bvalid && mg_bid == i) ? 1 : 0);
+            ((live && mg_bvalid && mg_bid == i) ? 1 : 0);
       end
     end
   end
 
   a_rid_known :
-  assert property (mg_rvalid |-> rd_outst[mg_rid] > 0);
+  assert property (live && mg_rvalid |-> rd_outst[mg_rid] > 0);
   a_bid_known :
-  assert property (mg_bvalid |-> wr_outst[mg_bid] > 0);
+  assert property (live && mg_bvalid |-> wr_outst[mg_bid] > 0);
+
+  // NOTHING ISSUED BEFORE LIVE
+  a_issue_live :
+  assert property (mp_arvalid || mp_awvalid || mp_wvalid |-> live);
 
 endmodule
 

@@ -14,7 +14,8 @@ module hh_mport_progress_chk (
 
   // WAITS
   // Cycles in which a request waits in its client slot while the arbiter
-  // could pass one on. The slot is taken exactly while the client's ready is low.
+  // could pass one on, which it does only while the port is live. The slot is
+  // taken exactly while the client's ready is low.
   logic [NUM_RD-1:0] ar_ready;
   logic [1:0] aw_ready;
   logic [3:0] ar_wait_q[NUM_RD];
@@ -39,11 +40,13 @@ module hh_mport_progress_chk (
       bus_ready_q <= bus_ready_q && hh_mport.mg_arready;
       for (int c = 0; c < NUM_RD; c++) begin
         if (ar_ready[c]) ar_wait_q[c] <= '0;
-        else if (hh_mport.ar_in_ready && ar_wait_q[c] != 4'd15) ar_wait_q[c] <= ar_wait_q[c] + 4'd1;
+        else if (hh_mport.ar_in_ready && hh_mport.live && ar_wait_q[c] != 4'd15)
+          ar_wait_q[c] <= ar_wait_q[c] + 4'd1;
       end
       for (int w = 0; w < 2; w++) begin
         if (aw_ready[w]) aw_wait_q[w] <= '0;
-        else if (hh_mport.aw_in_ready && hh_mport.wq_in_ready && aw_wait_q[w] != 4'd15)
+        else if (hh_mport.aw_in_ready && hh_mport.wq_in_ready && hh_mport.live &&
+                 aw_wait_q[w] != 4'd15)
           aw_wait_q[w] <= aw_wait_q[w] + 4'd1;
       end
     end

@@ -2,6 +2,7 @@
 module hh_mport_prop_chk (
     input logic clk,
     input logic rst_n,
+    input logic [1:0] port_mode,
 
     input logic cmd_m_arvalid,
     input logic mp_cmd_arready,
@@ -129,6 +130,7 @@ module hh_mport_prop_chk (
   assign r_beat[ID_MRG] = {mp_mrg_rlast, mp_mrg_rresp, mp_mrg_rdata};
   assign r_beat[ID_KVF] = {mp_kvf_rlast, mp_kvf_rresp, mp_kvf_rdata};
 
+  wire live = (port_mode == 2'd2);
   wire ar_bus = mp_arvalid && mg_arready;
   wire aw_bus = mp_awvalid && mg_awready;
   wire w_bus = mp_wvalid && mg_wready;
@@ -136,41 +138,50 @@ module hh_mport_prop_chk (
   wire [1:0] w_take = {mrg_m_wvalid && mp_mrg_wready, cmd_m_wvalid && mp_cmd_wready};
 
   // R AND B ROUTING
+  // A response reaches its client a cycle after it arrives, and only if the
+  // port was live when it arrived. Those of the quiet interval are dropped.
   for (genvar c = 0; c < NUM_RD; c++) begin : g_route
     a_r_to_client :
-    assert property (mg_rvalid && mg_rid == c |=> r_valid[c] && r_beat[c] === $past(
+    assert property (live && mg_rvalid && mg_rid == c |=> r_valid[c] && r_beat[c] === $past(
         {mg_rlast, mg_rresp, mg_rdata}
     ));
     a_r_from_manager :
-    assert property (r_valid[c] |-> $past(mg_rvalid && mg_rid == c));
+    assert property (r_valid[c] |-> $past(live && mg_rvalid && mg_rid == c));
   end
 
   a_b_to_cmd :
-  assert property (mg_bvalid && mg_bid == ID_CMD |=> mp_cmd_bvalid && mp_cmd_bresp == $past(
+  assert property (live && mg_bvalid && mg_bid == ID_CMD |=> mp_cmd_bvalid && mp_cmd_bresp == $past(
       mg_bresp
   ));
   a_b_to_mrg :
-  assert property (mg_bvalid && mg_bid == ID_MRG |=> mp_mrg_bvalid && mp_mrg_bresp == $past(
+  assert property (live && mg_bvalid && mg_bid == ID_MRG |=> mp_mrg_bvalid && mp_mrg_bresp == $past(
       mg_bresp
   ));
   a_b_from_manager :
   assert property (mp_cmd_bvalid || mp_mrg_bvalid |-> $past(
-      mg_bvalid
+      live && mg_bvalid
   ) && !(mp_cmd_bvalid && mp_mrg_bvalid));
 
   // OUTSTANDING COUNTS
+  // A request on the bus is counted from the second cycle after its handshake.
   logic [15:0] rd_outst_q;
   logic [15:0] wr_outst_q;
+  logic ar_bus_q;
+  logic aw_bus_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_outst_q <= '0;
       wr_outst_q <= '0;
+      ar_bus_q   <= 1'b0;
+      aw_bus_q   <= 1'b0;
     end else begin
-      rd_outst_q <= rd_outst_q + 16'(ar_bus) - 16'(|(r_valid & {
+      ar_bus_q <= ar_bus;
+      aw_bus_q <= aw_bus;
+      rd_outst_q <= rd_outst_q + 16'(ar_bus_q) - 16'(|(r_valid & {
           mp_kvf_rlast, mp_mrg_rlast, mp_deq_rlast, mp_bt_rlast, mp_cmd_rlast
       }));
-      wr_outst_q <= wr_outst_q + 16'(aw_bus) - 16'(mp_cmd_bvalid || mp_mrg_bvalid);
+      wr_outst_q <= wr_outst_q + 16'(aw_bus_q) - 16'(mp_cmd_bvalid || mp_mrg_bvalid);
     end
   end
 

@@ -145,6 +145,55 @@ module hh_cmd_regs (
   reg [31:0] wdog_limit_q;
   reg quiesced_q;
 
+  // PORT CAPTURE
+  // Every request input lands in a register without an enable, and the
+  // transfer is taken a cycle later from the captured VALID and a copy of the
+  // READY that the host saw with it.
+  reg cap_aw_valid_q;
+  reg [AXL_ADDR_W-1:2] cap_aw_addr_q;  // word-aligned registers
+  reg cap_w_valid_q;
+  reg [AXL_DATA_W-1:0] cap_w_data_q;
+  reg cap_ar_valid_q;
+  reg [AXL_ADDR_W-1:2] cap_ar_addr_q;
+  reg aw_ready_q;
+  reg w_ready_q;
+  reg ar_ready_q;
+  reg aw_ready_s1;
+  reg w_ready_s1;
+  reg ar_ready_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_aw_valid_q <= 1'b0;
+      cap_w_valid_q  <= 1'b0;
+      cap_ar_valid_q <= 1'b0;
+      aw_ready_s1    <= 1'b0;
+      w_ready_s1     <= 1'b0;
+      ar_ready_s1    <= 1'b0;
+    end else begin
+      cap_aw_valid_q <= axl_awvalid;
+      cap_w_valid_q  <= axl_wvalid;
+      cap_ar_valid_q <= axl_arvalid;
+      aw_ready_s1    <= aw_ready_q;
+      w_ready_s1     <= w_ready_q;
+      ar_ready_s1    <= ar_ready_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    cap_aw_addr_q <= axl_awaddr[AXL_ADDR_W-1:2];
+    cap_w_data_q  <= axl_wdata;
+    cap_ar_addr_q <= axl_araddr[AXL_ADDR_W-1:2];
+  end
+
+  wire aw_take = cap_aw_valid_q && aw_ready_s1;
+  wire w_take = cap_w_valid_q && w_ready_s1;
+  wire ar_take = cap_ar_valid_q && ar_ready_s1;
+
+  assign axl_awready = aw_ready_q;
+  assign axl_wready  = w_ready_q;
+  assign axl_arready = ar_ready_q;
+
   // WRITE CHANNELS
   reg aw_have_q;
   reg [AXL_ADDR_W-1:0] aw_addr_q;
@@ -153,13 +202,23 @@ module hh_cmd_regs (
   reg b_valid_q;
   reg [1:0] b_resp_q;
 
-  // Gate the readies with the synchronized reset so that the port is live from the
-  // first cycle after reset.
-  assign axl_awready = rst_n && !aw_have_q;
-  assign axl_wready  = rst_n && !w_have_q;
-
   wire write_fire = aw_have_q && w_have_q && !b_valid_q;
+  wire aw_have_next = aw_take || (aw_have_q && !write_fire);
+  wire w_have_next = w_take || (w_have_q && !write_fire);
   wire [AXL_DATA_W-1:0] wd = w_data_q;
+
+  // Each READY is high for at most one cycle in two, because a transfer is
+  // seen only a cycle after it happens. It stays low while its holding
+  // register is or will be full.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+    end else begin
+      aw_ready_q <= !aw_ready_q && !aw_have_next;
+      w_ready_q  <= !w_ready_q && !w_have_next;
+    end
+  end
 
   // IDLE-ONLY REGISTERS
   reg idle_only;
@@ -190,18 +249,14 @@ module hh_cmd_regs (
       b_valid_q <= 1'b0;
       b_resp_q  <= AXI_RESP_OKAY;
     end else begin
-      if (axl_awvalid && axl_awready) begin
-        aw_have_q <= 1'b1;
-        aw_addr_q <= {axl_awaddr[AXL_ADDR_W-1:2], 2'b00};
-      end else if (write_fire) begin
-        aw_have_q <= 1'b0;
+      aw_have_q <= aw_have_next;
+      if (aw_take) begin
+        aw_addr_q <= {cap_aw_addr_q, 2'b00};
       end
 
-      if (axl_wvalid && axl_wready) begin
-        w_have_q <= 1'b1;
-        w_data_q <= axl_wdata;
-      end else if (write_fire) begin
-        w_have_q <= 1'b0;
+      w_have_q <= w_have_next;
+      if (w_take) begin
+        w_data_q <= cap_w_data_q;
       end
 
       if (write_fire) begin
@@ -290,7 +345,21 @@ module hh_cmd_regs (
     end
   end
 
-  assign irq = |(irq_status_q & irq_enable_q);
+  // The interrupt flop loads from the next status and enables, so irq keeps
+  // the timing of the two registers.
+  wire irq_enable_write = write_apply && (aw_addr_q == REG_IRQ_ENABLE);
+  wire [IRQ_BITS-1:0] irq_enable_next = irq_enable_write ? wd[IRQ_BITS-1:0] : irq_enable_q;
+  reg irq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |((irq_keep | irq_raise) & irq_enable_next);
+    end
+  end
+
+  assign irq = irq_q;
 
   // COMPLETION-WRITE ERRORS
   // The first error is held until IRQ_STATUS.CWERR is cleared, and an error in the
@@ -323,7 +392,7 @@ module hh_cmd_regs (
   wire [31:0] status_word;
   assign status_word = {21'd0, sts_jobs, 4'd0, quiesced, sts_quiet, sts_draining, sts_idle};
 
-  wire [AXL_ADDR_W-1:0] read_addr = {axl_araddr[AXL_ADDR_W-1:2], 2'b00};
+  wire [AXL_ADDR_W-1:0] read_addr = {cap_ar_addr_q, 2'b00};
   reg  [AXL_DATA_W-1:0] read_word;
   always @(*) begin
     case (read_addr)
@@ -369,22 +438,24 @@ module hh_cmd_regs (
   end
 
   // READ CHANNEL
+  // RREADY reaches only r_valid_q, so ARREADY follows the response register
+  // a cycle late.
   reg r_valid_q;
   reg [AXL_DATA_W-1:0] r_data_q;
 
-  assign axl_arready = rst_n && !r_valid_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_data_q  <= {AXL_DATA_W{1'b0}};
+      r_valid_q  <= 1'b0;
+      r_data_q   <= {AXL_DATA_W{1'b0}};
+      ar_ready_q <= 1'b0;
     end else begin
-      if (axl_arvalid && axl_arready) begin
+      if (ar_take) begin
         r_valid_q <= 1'b1;
         r_data_q  <= read_word;
       end else if (axl_rready) begin
         r_valid_q <= 1'b0;
       end
+      ar_ready_q <= !ar_ready_q && !r_valid_q && !ar_take;
     end
   end
 

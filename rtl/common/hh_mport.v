@@ -2,6 +2,7 @@
 module hh_mport (
     clk,
     rst_n,
+    port_mode,
 
     cmd_m_arvalid,
     mp_cmd_arready,
@@ -106,13 +107,12 @@ module hh_mport (
   localparam WQ_CNT_W = 3;
   localparam OUTST_W = 16;
   localparam [NUM_RD-1:0] RD_ONE = 1;
-  localparam OUT_DEPTH = 2;  // request and data queues towards the guard
-  localparam OUT_CNT_W = 2;
   localparam AR_W = M_ID_W + AXI_LEN_W + ADDR_W;
   localparam W_ENTRY_W = 1 + M_STRB_W + M_DATA_W;
 
   input clk;
   input rst_n;
+  input [1:0] port_mode;
 
   // CMD CLIENT
   input cmd_m_arvalid;
@@ -214,13 +214,25 @@ module hh_mport (
   output [OUTST_W-1:0] mp_outst_rd;
   output [OUTST_W-1:0] mp_outst_wr;
 
-  // The queue counts stay unused here because each queue's ready already gates its writer.
+  // The count stays unused here because the queue's ready already gates its writer.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OUT_CNT_W-1:0] ar_count;
-  wire [OUT_CNT_W-1:0] aw_count;
-  wire [OUT_CNT_W-1:0] w_count;
   wire [WQ_CNT_W-1:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // PORT MODE
+  // Requests are granted only while the port is live. Responses are captured
+  // at the port in every mode and dropped unless the port was live in the
+  // cycle they arrived.
+  wire live = (port_mode == PORT_LIVE);
+  reg live_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s1 <= 1'b0;
+    end else begin
+      live_s1 <= live;
+    end
+  end
 
   // READ REQUEST SLOTS
   // Every client ready comes from the client's own slot flop, which limits a client
@@ -332,10 +344,9 @@ module hh_mport (
     endcase
   end
 
-  // Granted requests wait in a two-entry queue so that no client ready depends on
-  // ARREADY in the same cycle.
+  // Granted requests wait in a register slice that drives the port.
   wire ar_in_ready;
-  wire ar_take = ar_in_ready && ar_any;
+  wire ar_take = ar_in_ready && ar_any && live;
   assign ar_grant = ar_take ? (RD_ONE << ar_sel) : {NUM_RD{1'b0}};
   wire [AR_W-1:0] ar_head;
 
@@ -347,10 +358,11 @@ module hh_mport (
     end
   end
 
-  hh_fifo #(
-      .WIDTH(AR_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_ar_queue (
+  wire ar_issued;
+
+  hh_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_slice (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ar_take),
@@ -359,7 +371,7 @@ module hh_mport (
       .out_valid(mp_arvalid),
       .out_ready(mg_arready),
       .out_data (ar_head),
-      .count    (ar_count)
+      .out_taken(ar_issued)
   );
 
   assign mp_araddr = ar_head[ADDR_W-1:0];
@@ -367,6 +379,8 @@ module hh_mport (
   assign mp_arid   = ar_head[ADDR_W+AXI_LEN_W+:M_ID_W];
 
   // R ROUTING
+  // Every R input lands in a register without an enable, so the port sees one
+  // flop load each.
   reg r_valid_s1;
   reg [M_ID_W-1:0] r_id_s1;
   reg [M_DATA_W-1:0] r_data_s1;
@@ -376,29 +390,25 @@ module hh_mport (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_s1 <= 1'b0;
-      r_id_s1    <= {M_ID_W{1'b0}};
-      r_last_s1  <= 1'b0;
     end else begin
       r_valid_s1 <= mg_rvalid;
-      if (mg_rvalid) begin
-        r_id_s1   <= mg_rid;
-        r_last_s1 <= mg_rlast;
-      end
     end
   end
 
   always @(posedge clk) begin
-    if (mg_rvalid) begin
-      r_data_s1 <= mg_rdata;
-      r_resp_s1 <= mg_rresp;
-    end
+    r_id_s1   <= mg_rid;
+    r_last_s1 <= mg_rlast;
+    r_data_s1 <= mg_rdata;
+    r_resp_s1 <= mg_rresp;
   end
 
-  assign mp_cmd_rvalid = r_valid_s1 && (r_id_s1 == M_ID_CMD);
-  assign mp_bt_rvalid  = r_valid_s1 && (r_id_s1 == M_ID_BT);
-  assign mp_deq_rvalid = r_valid_s1 && (r_id_s1 == M_ID_DEQ);
-  assign mp_mrg_rvalid = r_valid_s1 && (r_id_s1 == M_ID_MRG);
-  assign mp_kvf_rvalid = r_valid_s1 && (r_id_s1 == M_ID_KVF);
+  wire r_taken = r_valid_s1 && live_s1;
+
+  assign mp_cmd_rvalid = r_taken && (r_id_s1 == M_ID_CMD);
+  assign mp_bt_rvalid  = r_taken && (r_id_s1 == M_ID_BT);
+  assign mp_deq_rvalid = r_taken && (r_id_s1 == M_ID_DEQ);
+  assign mp_mrg_rvalid = r_taken && (r_id_s1 == M_ID_MRG);
+  assign mp_kvf_rvalid = r_taken && (r_id_s1 == M_ID_KVF);
 
   assign mp_cmd_rdata  = r_data_s1;
   assign mp_bt_rdata   = r_data_s1;
@@ -438,7 +448,7 @@ module hh_mport (
   reg [AXI_LEN_W-1:0] aw_mrg_len_q;
 
   wire aw_sel_mrg = aw_mrg_q && (aw_last_mrg_q ? !aw_cmd_q : 1'b1);
-  wire aw_take = aw_in_ready && wq_in_ready && (aw_cmd_q || aw_mrg_q);
+  wire aw_take = aw_in_ready && wq_in_ready && (aw_cmd_q || aw_mrg_q) && live;
   wire [M_ID_W-1:0] aw_sel_id = aw_sel_mrg ? M_ID_MRG : M_ID_CMD;
   wire [ADDR_W-1:0] aw_sel_addr = aw_sel_mrg ? aw_mrg_addr_q : aw_cmd_addr_q;
   wire [AXI_LEN_W-1:0] aw_sel_len = aw_sel_mrg ? aw_mrg_len_q : aw_cmd_len_q;
@@ -483,10 +493,11 @@ module hh_mport (
     end
   end
 
-  hh_fifo #(
-      .WIDTH(AR_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_aw_queue (
+  wire aw_issued;
+
+  hh_skid #(
+      .WIDTH(AR_W)
+  ) u_aw_slice (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (aw_take),
@@ -495,7 +506,7 @@ module hh_mport (
       .out_valid(mp_awvalid),
       .out_ready(mg_awready),
       .out_data (aw_head),
-      .count    (aw_count)
+      .out_taken(aw_issued)
   );
 
   assign mp_awaddr = aw_head[ADDR_W-1:0];
@@ -525,10 +536,14 @@ module hh_mport (
       .count    (wq_count)
   );
 
-  hh_fifo #(
-      .WIDTH(W_ENTRY_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_w_queue (
+  // The slice's taken flag is not needed, because W beats are not counted.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire w_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hh_skid #(
+      .WIDTH(W_ENTRY_W)
+  ) u_w_slice (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(w_push),
@@ -538,7 +553,7 @@ module hh_mport (
       .out_valid(mp_wvalid),
       .out_ready(mg_wready),
       .out_data(w_head),
-      .count(w_count)
+      .out_taken(w_issued)
   );
 
   assign mp_wdata = w_head[M_DATA_W-1:0];
@@ -555,30 +570,33 @@ module hh_mport (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_s1 <= 1'b0;
-      b_id_s1    <= {M_ID_W{1'b0}};
-      b_resp_s1  <= AXI_RESP_OKAY;
     end else begin
       b_valid_s1 <= mg_bvalid;
-      if (mg_bvalid) begin
-        b_id_s1   <= mg_bid;
-        b_resp_s1 <= mg_bresp;
-      end
     end
   end
 
-  assign mp_cmd_bvalid = b_valid_s1 && (b_id_s1 == M_ID_CMD);
-  assign mp_mrg_bvalid = b_valid_s1 && (b_id_s1 == M_ID_MRG);
+  always @(posedge clk) begin
+    b_id_s1   <= mg_bid;
+    b_resp_s1 <= mg_bresp;
+  end
+
+  wire b_taken = b_valid_s1 && live_s1;
+
+  assign mp_cmd_bvalid = b_taken && (b_id_s1 == M_ID_CMD);
+  assign mp_mrg_bvalid = b_taken && (b_id_s1 == M_ID_MRG);
   assign mp_cmd_bresp  = b_resp_s1;
   assign mp_mrg_bresp  = b_resp_s1;
 
   // OUTSTANDING COUNTS
+  // A request is counted in the cycle after its handshake, which is never
+  // later than its first response is routed.
   reg [OUTST_W-1:0] outst_rd_q;
   reg [OUTST_W-1:0] outst_wr_q;
 
-  wire rd_issue = mp_arvalid && mg_arready;
-  wire rd_retire = r_valid_s1 && r_last_s1;
-  wire wr_issue = mp_awvalid && mg_awready;
-  wire wr_retire = b_valid_s1;
+  wire rd_issue = ar_issued;
+  wire rd_retire = r_taken && r_last_s1;
+  wire wr_issue = aw_issued;
+  wire wr_retire = b_taken;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

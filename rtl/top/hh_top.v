@@ -174,6 +174,7 @@ module hh_top #(
 
   // RESET
   wire rst_n_sync;
+  wire rst_port_n;
 
   // COMMAND PATH
   wire [1:0] cmd_port_mode;
@@ -274,31 +275,6 @@ module hh_top #(
 
   wire [15:0] mp_outst_rd;
   wire [15:0] mp_outst_wr;
-
-  // M PORT BEFORE THE GUARD
-  wire mp_awvalid;
-  wire mg_awready;
-  wire [ADDR_W-1:0] mp_awaddr;
-  wire [M_ID_W-1:0] mp_awid;
-  wire [AXI_LEN_W-1:0] mp_awlen;
-  wire mp_wvalid;
-  wire mg_wready;
-  wire [M_DATA_W-1:0] mp_wdata;
-  wire [M_STRB_W-1:0] mp_wstrb;
-  wire mp_wlast;
-  wire mg_bvalid;
-  wire [M_ID_W-1:0] mg_bid;
-  wire [1:0] mg_bresp;
-  wire mp_arvalid;
-  wire mg_arready;
-  wire [ADDR_W-1:0] mp_araddr;
-  wire [M_ID_W-1:0] mp_arid;
-  wire [AXI_LEN_W-1:0] mp_arlen;
-  wire mg_rvalid;
-  wire [M_ID_W-1:0] mg_rid;
-  wire [M_DATA_W-1:0] mg_rdata;
-  wire [1:0] mg_rresp;
-  wire mg_rlast;
 
   // K/V PORTS BEFORE THE GUARDS
   wire kvf_k_arvalid;
@@ -435,9 +411,10 @@ module hh_top #(
 
   // RESET SYNCHRONIZER
   hh_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(rst_n_sync)
+      .clk       (clk),
+      .rst_in_n  (rst_n),
+      .rst_out_n (rst_n_sync),
+      .rst_port_n(rst_port_n)
   );
 
   // COMMAND AND REGISTERS
@@ -519,6 +496,7 @@ module hh_top #(
   hh_mport u_mport (
       .clk           (clk),
       .rst_n         (rst_n_sync),
+      .port_mode     (cmd_port_mode),
       .cmd_m_arvalid (cmd_m_arvalid),
       .mp_cmd_arready(mp_cmd_arready),
       .cmd_m_araddr  (cmd_m_araddr),
@@ -581,97 +559,34 @@ module hh_top #(
       .mrg_m_wlast   (mrg_m_wlast),
       .mp_mrg_bvalid (mp_mrg_bvalid),
       .mp_mrg_bresp  (mp_mrg_bresp),
-      .mp_awvalid    (mp_awvalid),
-      .mg_awready    (mg_awready),
-      .mp_awaddr     (mp_awaddr),
-      .mp_awid       (mp_awid),
-      .mp_awlen      (mp_awlen),
-      .mp_wvalid     (mp_wvalid),
-      .mg_wready     (mg_wready),
-      .mp_wdata      (mp_wdata),
-      .mp_wstrb      (mp_wstrb),
-      .mp_wlast      (mp_wlast),
-      .mg_bvalid     (mg_bvalid),
-      .mg_bid        (mg_bid),
-      .mg_bresp      (mg_bresp),
-      .mp_arvalid    (mp_arvalid),
-      .mg_arready    (mg_arready),
-      .mp_araddr     (mp_araddr),
-      .mp_arid       (mp_arid),
-      .mp_arlen      (mp_arlen),
-      .mg_rvalid     (mg_rvalid),
-      .mg_rid        (mg_rid),
-      .mg_rdata      (mg_rdata),
-      .mg_rresp      (mg_rresp),
-      .mg_rlast      (mg_rlast),
+      .mp_awvalid    (axm_awvalid),
+      .mg_awready    (axm_awready),
+      .mp_awaddr     (axm_awaddr),
+      .mp_awid       (axm_awid),
+      .mp_awlen      (axm_awlen),
+      .mp_wvalid     (axm_wvalid),
+      .mg_wready     (axm_wready),
+      .mp_wdata      (axm_wdata),
+      .mp_wstrb      (axm_wstrb),
+      .mp_wlast      (axm_wlast),
+      .mg_bvalid     (axm_bvalid),
+      .mg_bid        (axm_bid),
+      .mg_bresp      (axm_bresp),
+      .mp_arvalid    (axm_arvalid),
+      .mg_arready    (axm_arready),
+      .mp_araddr     (axm_araddr),
+      .mp_arid       (axm_arid),
+      .mp_arlen      (axm_arlen),
+      .mg_rvalid     (axm_rvalid),
+      .mg_rid        (axm_rid),
+      .mg_rdata      (axm_rdata),
+      .mg_rresp      (axm_rresp),
+      .mg_rlast      (axm_rlast),
       .mp_outst_rd   (mp_outst_rd),
       .mp_outst_wr   (mp_outst_wr)
   );
 
-  // PORT GUARDS
-  hh_rd_guard #(
-      .ID_W  (M_ID_W),
-      .DATA_W(M_DATA_W)
-  ) u_m_rd_guard (
-      .port_mode  (cmd_port_mode),
-      .in_arvalid (mp_arvalid),
-      .in_arready (mg_arready),
-      .in_araddr  (mp_araddr),
-      .in_arid    (mp_arid),
-      .in_arlen   (mp_arlen),
-      .in_rvalid  (mg_rvalid),
-      .in_rid     (mg_rid),
-      .in_rdata   (mg_rdata),
-      .in_rresp   (mg_rresp),
-      .in_rlast   (mg_rlast),
-      .in_rready  (1'b1),
-      .out_arvalid(axm_arvalid),
-      .out_arready(axm_arready),
-      .out_araddr (axm_araddr),
-      .out_arid   (axm_arid),
-      .out_arlen  (axm_arlen),
-      .out_rvalid (axm_rvalid),
-      .out_rready (axm_rready),
-      .out_rid    (axm_rid),
-      .out_rdata  (axm_rdata),
-      .out_rresp  (axm_rresp),
-      .out_rlast  (axm_rlast)
-  );
-
-  hh_wr_guard #(
-      .ID_W  (M_ID_W),
-      .DATA_W(M_DATA_W)
-  ) u_m_wr_guard (
-      .port_mode  (cmd_port_mode),
-      .in_awvalid (mp_awvalid),
-      .in_awready (mg_awready),
-      .in_awaddr  (mp_awaddr),
-      .in_awid    (mp_awid),
-      .in_awlen   (mp_awlen),
-      .in_wvalid  (mp_wvalid),
-      .in_wready  (mg_wready),
-      .in_wdata   (mp_wdata),
-      .in_wstrb   (mp_wstrb),
-      .in_wlast   (mp_wlast),
-      .in_bvalid  (mg_bvalid),
-      .in_bid     (mg_bid),
-      .in_bresp   (mg_bresp),
-      .out_awvalid(axm_awvalid),
-      .out_awready(axm_awready),
-      .out_awaddr (axm_awaddr),
-      .out_awid   (axm_awid),
-      .out_awlen  (axm_awlen),
-      .out_wvalid (axm_wvalid),
-      .out_wready (axm_wready),
-      .out_wdata  (axm_wdata),
-      .out_wstrb  (axm_wstrb),
-      .out_wlast  (axm_wlast),
-      .out_bvalid (axm_bvalid),
-      .out_bready (axm_bready),
-      .out_bid    (axm_bid),
-      .out_bresp  (axm_bresp)
-  );
-
+  // K AND V PORT GUARDS
   hh_rd_guard #(
       .ID_W  (KV_ID_W),
       .DATA_W(KV_DATA_W)
@@ -739,6 +654,10 @@ module hh_top #(
   assign axm_arburst = AXI_BURST_INCR;
   assign axm_awsize  = M_AXSIZE;
   assign axm_awburst = AXI_BURST_INCR;
+
+  // M-port responses are always taken once the engine is out of reset.
+  assign axm_rready  = rst_port_n;
+  assign axm_bready  = rst_port_n;
 
   // SEQUENCER
   hh_seq #(
