@@ -53,9 +53,9 @@ hh_mrg       zero and NaN rows, partition merges, BF16 rounding, output and
              partial-state writes, job-done reports
 ============ ==============================================================
 
-Common modules sit in ``rtl/common``: ``hh_fifo``, ``hh_rst_sync``, the port
-guards ``hh_rd_guard`` and ``hh_wr_guard``, the RAM wrappers and the shared
-floating-point pieces.
+Common modules sit in ``rtl/common``: ``hh_fifo``, the register slice
+``hh_skid``, ``hh_rst_sync``, the K and V port guard ``hh_rd_guard``, the RAM
+wrappers and the shared floating-point pieces.
 
 Jobs and passes
 ---------------
@@ -224,6 +224,31 @@ without a ready. A writer raises AWVALID only with the whole burst's data at
 hand and keeps W to that burst until WLAST. Write responses are delivered
 without a ready. Each client uses one ID, so its own responses return in
 order.
+
+The M port's pins are registered. AR, AW and W leave from two-entry register
+slices (``hh_skid``), whose outputs drive the pins and whose ARREADY, AWREADY
+or WREADY input loads only the slice's own registers. A granted request
+reaches the pins in the cycle after its grant, as it did through the former
+queues. R and B inputs are captured in registers without an enable and routed
+by ID from there, so a beat reaches its client in the cycle after it is on the
+pins. ``hh_mport`` also applies the port mode: it grants no request before the
+port is live, and it drops a response unless the port was live in the cycle
+the response arrived. RREADY and BREADY come from a copy of the reset
+synchronizer's last stage, so they rise with the release from reset. A burst
+counts in OUTST_M from the second cycle after its address handshake, which is
+no later than its first response is routed.
+
+Register port
+-------------
+
+``hh_cmd_regs`` captures AWVALID, AWADDR, WVALID, WDATA, ARVALID and ARADDR
+in registers without an enable and takes a transfer a cycle after it happens,
+from the captured VALID and a copy of the READY of that cycle. AWREADY, WREADY
+and ARREADY are registers, so each is high at most every other cycle and stays
+low while its holding register is, or may become, full. The B and R response
+registers drive the pins, and BREADY and RREADY load only their valid bits.
+``irq`` is a register loaded from the next IRQ_STATUS and IRQ_ENABLE values,
+so it keeps their timing.
 
 Errors and aborts
 -----------------

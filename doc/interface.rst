@@ -36,6 +36,13 @@ port                         dir   width     use
 ``axm_r*``                                   partial states (manager)
 ============================ ===== ========= ====================================
 
+Every output of the register port and the M port is driven from a register,
+and every input of the two is captured in a register before it reaches any
+logic. The register port therefore raises AWREADY, WREADY and ARREADY at most
+every other cycle. It presents a read
+response two cycles after the read is accepted at the earliest, and a write
+response three cycles after the later of AW and W.
+
 Addresses are 48 bits. Every burst is INCR. K and V bursts have ARSIZE = 7
 (128 bytes) and M bursts ARSIZE = AWSIZE = 5 (32 bytes). No burst crosses a
 4 KB boundary, every burst is aligned to its beat size, and WSTRB is all ones.

@@ -15,15 +15,16 @@ progress: depth 16
 abc pdr
 
 [script]
-route: read_slang -DPROVE_ROUTE -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
-ar: read_slang -DPROVE_AR -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
-w: read_slang -DPROVE_W -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
-progress: read_slang -DPROVE_PROGRESS -I . hh_fifo.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+route: read_slang -DPROVE_ROUTE -I . hh_fifo.v hh_skid.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+ar: read_slang -DPROVE_AR -I . hh_fifo.v hh_skid.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+w: read_slang -DPROVE_W -I . hh_fifo.v hh_skid.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
+progress: read_slang -DPROVE_PROGRESS -I . hh_fifo.v hh_skid.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
 prep -top hh_mport_prove
 async2sync
 
 [files]
 ../../rtl/include/hh_defs.vh
 ../../rtl/common/hh_fifo.v
+../../rtl/common/hh_skid.v
 ../../rtl/common/hh_mport.v
 hh_mport_prove.sv

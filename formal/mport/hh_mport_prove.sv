@@ -2,6 +2,7 @@
 module hh_mport_prove (
     input         clk,
     input         rst_n,
+    input         go_live_in,
     input [  4:0] ar_valid_in,
     input [ 47:0] ar_addr_in,
     input [  7:0] ar_len_in,
@@ -66,9 +67,26 @@ module hh_mport_prove (
   wire [15:0] mp_outst_rd;
   wire [15:0] mp_outst_wr;
 
+  // PORT MODE
+  // The port is quiet after reset and turns live once, at a free moment.
+  reg live_q;
+  reg live_s1;
+  wire [1:0] port_mode = live_q ? 2'd2 : 2'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_q  <= 1'b0;
+      live_s1 <= 1'b0;
+    end else begin
+      live_q  <= live_q || go_live_in;
+      live_s1 <= live_q;
+    end
+  end
+
   hh_mport dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .port_mode     (port_mode),
       .cmd_m_arvalid (ar_valid_in[0]),
       .mp_cmd_arready(ar_ready[0]),
       .cmd_m_araddr  (ar_addr_in),
@@ -165,6 +183,8 @@ module hh_mport_prove (
   reg [15:0] wr_open_q[0:7];
   reg [15:0] rd_outst_q;
   reg [15:0] wr_outst_q;
+  reg ar_bus_s1;
+  reg aw_bus_s1;
   reg [2:0] ar_pend_q[0:NUM_RD-1];  // taken from the client, not yet on the bus
   reg [2:0] aw_pend_q[0:1];
   reg [2:0] w_pend_q[0:1];  // W beats taken from the writer, not yet on the bus
@@ -218,12 +238,13 @@ module hh_mport_prove (
   always @(posedge clk) begin
     for (k = 0; k < NUM_RD; k = k + 1) begin
       if (!rst_n || ar_ready[k]) ar_wait_q[k] <= 4'd0;
-      else if (dut.ar_in_ready && ar_wait_q[k] != 4'd15) ar_wait_q[k] <= ar_wait_q[k] + 4'd1;
+      else if (dut.ar_in_ready && live_q && ar_wait_q[k] != 4'd15)
+        ar_wait_q[k] <= ar_wait_q[k] + 4'd1;
     end
     bus_ready_q <= !rst_n || (bus_ready_q && mg_arready);
     for (k = 0; k < 2; k = k + 1) begin
       if (!rst_n || aw_ready[k]) aw_wait_q[k] <= 4'd0;
-      else if (dut.aw_in_ready && dut.wq_in_ready && aw_wait_q[k] != 4'd15)
+      else if (dut.aw_in_ready && dut.wq_in_ready && live_q && aw_wait_q[k] != 4'd15)
         aw_wait_q[k] <= aw_wait_q[k] + 4'd1;
     end
   end
@@ -259,6 +280,8 @@ module hh_mport_prove (
       end
       rd_outst_q <= 16'd0;
       wr_outst_q <= 16'd0;
+      ar_bus_s1  <= 1'b0;
+      aw_bus_s1  <= 1'b0;
       r_valid_s1 <= 1'b0;
       b_valid_s1 <= 1'b0;
       ar_pick_q  <= 1'b0;
@@ -269,12 +292,16 @@ module hh_mport_prove (
     end else begin
       for (i = 0; i < 8; i = i + 1) begin
         rd_open_q[i] <= rd_open_q[i] + ((ar_bus && mp_arid == i) ? 16'd1 : 16'd0) -
-            ((mg_rvalid && mg_rlast && mg_rid == i) ? 16'd1 : 16'd0);
+            ((live_q && mg_rvalid && mg_rlast && mg_rid == i) ? 16'd1 : 16'd0);
         wr_open_q[i] <= wr_open_q[i] + ((aw_bus && mp_awid == i) ? 16'd1 : 16'd0) -
-            ((mg_bvalid && mg_bid == i) ? 16'd1 : 16'd0);
+            ((live_q && mg_bvalid && mg_bid == i) ? 16'd1 : 16'd0);
       end
-      rd_outst_q <= rd_outst_q + (ar_bus ? 16'd1 : 16'd0) - ((|(r_valid & r_last)) ? 16'd1 : 16'd0);
-      wr_outst_q <= wr_outst_q + (aw_bus ? 16'd1 : 16'd0) - ((|b_valid) ? 16'd1 : 16'd0);
+      // a request is counted from the second cycle after its handshake
+      ar_bus_s1  <= ar_bus;
+      aw_bus_s1  <= aw_bus;
+      rd_outst_q <= rd_outst_q + (ar_bus_s1 ? 16'd1 : 16'd0) -
+          ((|(r_valid & r_last)) ? 16'd1 : 16'd0);
+      wr_outst_q <= wr_outst_q + (aw_bus_s1 ? 16'd1 : 16'd0) - ((|b_valid) ? 16'd1 : 16'd0);
       for (i = 0; i < NUM_RD; i = i + 1) begin
         ar_pend_q[i] <= ar_pend_q[i] + (ar_take[i] ? 3'd1 : 3'd0) -
             ((ar_bus && mp_arid == i) ? 3'd1 : 3'd0);
@@ -329,16 +356,17 @@ module hh_mport_prove (
   always @(posedge clk) begin
     assume (rst_n == started_q);
     assume (pick_client < NUM_RD);
-    // AXI: responses only for open requests
-    if (started_q && rst_n) begin
+    // AXI: responses only for open requests, and any response while quiet
+    if (started_q && rst_n && live_q) begin
       if (mg_rvalid) assume (rd_open_q[mg_rid] != 16'd0);
       if (mg_bvalid) assume (wr_open_q[mg_bid] != 16'd0);
     end
     if (started_q && rst_n) begin
 `ifdef PROVE_ROUTE
-      // R beats go to the client their ID names, once, unchanged
+      // R beats go to the client their ID names, once, unchanged, and those
+      // that arrive while the port is quiet go nowhere
       for (i = 0; i < NUM_RD; i = i + 1) begin
-        assert (r_valid[i] == (r_valid_s1 && r_id_s1 == i));
+        assert (r_valid[i] == (r_valid_s1 && live_s1 && r_id_s1 == i));
         if (r_valid[i]) begin
           assert (r_data[i] == r_data_s1);
           assert (r_resp[i] == r_resp_s1);
@@ -346,8 +374,10 @@ module hh_mport_prove (
         end
       end
       // B responses likewise
-      assert (b_valid[0] == (b_valid_s1 && b_id_s1 == ID_CMD));
-      assert (b_valid[1] == (b_valid_s1 && b_id_s1 == ID_MRG));
+      assert (b_valid[0] == (b_valid_s1 && live_s1 && b_id_s1 == ID_CMD));
+      assert (b_valid[1] == (b_valid_s1 && live_s1 && b_id_s1 == ID_MRG));
+      // nothing is issued before the port is live
+      if (mp_arvalid || mp_awvalid || mp_wvalid) assert (live_q);
       if (b_valid[0]) assert (b_resp[0] == b_resp_s1);
       if (b_valid[1]) assert (b_resp[1] == b_resp_s1);
       // Outstanding counts
