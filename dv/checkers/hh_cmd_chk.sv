@@ -62,6 +62,7 @@ module hh_cmd_chk (
     input logic irq,
     input logic [3:0] cmpl_irq_set,
     input logic [3:0] irq_status,
+    input logic [3:0] irq_enable,
     input logic irq_clear,
     input logic desc_push,
     input logic desc_room,
@@ -88,6 +89,18 @@ module hh_cmd_chk (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // REGISTER PORT READIES
+  // A transfer is seen a cycle late, so no READY is high in two cycles in a
+  // row, and none is high while its response or holding register is full.
+  a_awready_pulse :
+  assert property (axl_awready |=> !axl_awready);
+  a_wready_pulse :
+  assert property (axl_wready |=> !axl_wready);
+  a_arready_pulse :
+  assert property (axl_arready |=> !axl_arready);
+  a_arready_room :
+  assert property (axl_rvalid |-> !axl_arready);
 
   // REGISTER PORT RESPONSES HELD
   a_b_hold :
@@ -207,6 +220,9 @@ module hh_cmd_chk (
 
   a_irq_raise :
   assert property ((irq_status & raised) == raised);
+  // irq is a flop of its own and must equal the level of the two registers.
+  a_irq_level :
+  assert property (irq == |(irq_status & irq_enable));
   c_irq_raise_on_clear :
   cover property (cmpl_irq_set[0] && irq_clear);
 
@@ -285,6 +301,7 @@ bind hh_cmd hh_cmd_chk u_chk (
     .irq            (irq),
     .cmpl_irq_set   (cmpl_irq_set),
     .irq_status     (u_regs.irq_status_q),
+    .irq_enable     (u_regs.irq_enable_q),
     .irq_clear      (u_regs.irq_clear),
     .desc_push      (u_fetch.r_done),
     .desc_room      (u_fetch.fifo_in_ready),
