@@ -297,8 +297,8 @@ module hh_mport_prove (
             ((live_q && mg_bvalid && mg_bid == i) ? 16'd1 : 16'd0);
       end
       // a request is counted from the second cycle after its handshake
-      ar_bus_s1  <= ar_bus;
-      aw_bus_s1  <= aw_bus;
+      ar_bus_s1 <= ar_bus;
+      aw_bus_s1 <= aw_bus;
       rd_outst_q <= rd_outst_q + (ar_bus_s1 ? 16'd1 : 16'd0) -
           ((|(r_valid & r_last)) ? 16'd1 : 16'd0);
       wr_outst_q <= wr_outst_q + (aw_bus_s1 ? 16'd1 : 16'd0) - ((|b_valid) ? 16'd1 : 16'd0);
