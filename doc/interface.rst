@@ -78,8 +78,9 @@ running. Responses to requests issued before the reset can then arrive after
 it. For ``QUIET_CYCLES`` (4,096) cycles after leaving reset the engine holds
 RREADY and BREADY high on all three manager ports, accepts and drops every
 response, and issues no request. STATUS.QUIET is set during that interval.
-The register port is live from the first cycle after leaving reset, so a
-register access in that cycle completes normally.
+The register port takes requests from the first cycle after leaving reset.
+Its READY outputs are registered, so they rise one cycle later, and an access
+presented in that first cycle completes normally after one wait cycle.
 
 A write burst cut by reset cannot be finished by the engine. Software avoids
 it with CTRL.QUIESCE (see below) before a planned reset.
