@@ -92,6 +92,16 @@ module hh_axi_lite_chk #(
   cover property (@(posedge clk)
       axl_arvalid && axl_arready && axl_awvalid && axl_awready && axl_araddr == axl_awaddr);
 
+  wire aw_fire = axl_awvalid && axl_awready;
+  wire w_fire = axl_wvalid && axl_wready;
+  wire ar_fire = axl_arvalid && axl_arready;
+
+  c_read_after_write :
+  cover property (@(posedge clk) $past(aw_fire) && ar_fire && axl_araddr == $past(axl_awaddr));
+
+  c_first_cycle_handshake :
+  cover property (@(posedge clk) live && !$past(live) && (aw_fire || w_fire || ar_fire));
+
   // RESPONSES FOLLOW REQUESTS
   int unsigned aw_count;
   int unsigned w_count;

@@ -97,6 +97,12 @@ module hh_axi_rd_chk #(
   c_quiet_response :
   cover property (@(posedge clk) quiet && rvalid && rready);
 
+  c_first_cycle_response :
+  cover property (@(posedge clk) live && !$past(live) && rvalid && rready);
+
+  c_id_switch :
+  cover property (@(posedge clk) rvalid && rready && $past(rvalid && rready) && rid != $past(rid));
+
   // OUTSTANDING BURSTS
   // Kept over the engine's reset, so that a response to a request issued before it
   // still matches its request.
@@ -110,6 +116,15 @@ module hh_axi_rd_chk #(
     foreach (outstanding[i]) outstanding[i] = 0;
     foreach (beats[i]) beats[i] = 0;
   end
+
+  c_stall_full :
+  cover property (@(posedge clk) live && rvalid && !rready && total == MAX_OUTSTANDING);
+
+  c_error_first_beat :
+  cover property (@(posedge clk) rvalid && rready && rresp != 2'b00 && beats[rid] == 0 && !rlast);
+
+  c_error_last_beat :
+  cover property (@(posedge clk) rvalid && rready && rresp != 2'b00 && beats[rid] != 0 && rlast);
 
   always @(posedge clk) begin
     int index;

@@ -85,6 +85,9 @@ module hh_axi_wr_chk #(
   c_quiet_response :
   cover property (@(posedge clk) quiet && bvalid && bready);
 
+  c_first_cycle_response :
+  cover property (@(posedge clk) live && !$past(live) && bvalid && bready);
+
   // BURST MATCHING
   // AWs and W bursts pair in order. A burst cut by the engine's reset is dropped with
   // its AW, as the memory model does, while finished bursts still await their B.

@@ -27,6 +27,7 @@ module tb_hbm_rd #(
   localparam int MAX_PENDING = 64;
   localparam int PORT_K = 0;
   localparam int PORT_V = 1;
+  localparam int PORT_M = 2;
   localparam int STALE_HOLD = 64;  // cycles into the quiet interval for held responses
 
   typedef struct {
@@ -43,6 +44,8 @@ module tb_hbm_rd #(
   longint unsigned next_serial = 0;
   longint current_serial = -1;  // burst of the beat on the bus
   bit started = 1'b0;
+  int last_id = -1;  // ID of the last beat taken
+  int unsigned live_edges = 0;  // rising edges with the engine's reset released
 
   initial begin
     arready = 1'b0;
@@ -52,6 +55,10 @@ module tb_hbm_rd #(
     rresp = 2'b00;
     rlast = 1'b0;
   end
+
+  function automatic bit beat_ok(longint unsigned addr);
+    return lookup_resp(addr, BEAT_BYTES, 1'b0) == 2'b00;
+  endfunction
 
   function automatic int find_serial(longint serial);
     for (int i = 0; i < pending.size(); i++) begin
@@ -70,6 +77,11 @@ module tb_hbm_rd #(
     longint unsigned beat_addr;
     logic [1:0] resp;
     string reason;
+    int unsigned open;
+    int unsigned fewest;
+    int others[$];
+    bit gap;
+    bit stick;
 
     if (!started) begin
       if (settings_done) begin
@@ -84,7 +96,22 @@ module tb_hbm_rd #(
         if (index < 0) begin
           $error("hbm port %0d: beat of an unknown burst", PORT);
         end else begin
-          if (pending[index].epoch != reset_epoch) stale_responses++;
+          if (pending[index].epoch != reset_epoch) begin
+            stale_responses++;
+            port_stale[PORT]++;
+          end
+          if (live_edges == 2) first_cycle_responses[PORT]++;
+          // an error on the first or last beat alone, its neighbour answered OKAY
+          burst = pending[index];
+          beat_addr = burst.addr + longint'(burst.beat) * BEAT_BYTES;
+          if (rresp != 2'b00 && burst.len > 0) begin
+            if (burst.beat == 0 && beat_ok(beat_addr + BEAT_BYTES)) first_beat_errors[PORT]++;
+            if (burst.beat == burst.len && beat_ok(beat_addr - BEAT_BYTES)) begin
+              last_beat_errors[PORT]++;
+            end
+          end
+          if (last_id >= 0 && int'(rid) != last_id) id_switches[PORT]++;
+          last_id = int'(rid);
           pending[index].beat++;
           if (pending[index].beat > pending[index].len) begin
             pending.delete(index);
@@ -100,7 +127,13 @@ module tb_hbm_rd #(
       if (rvalid && !rready) begin
         if (PORT == PORT_K) k_rready_low++;
         if (PORT == PORT_V) v_rready_low++;
+        if (eng_rst_n) begin
+          open = 0;
+          foreach (pending[i]) if (pending[i].beat > 0) open++;
+          if (open > stall_open[PORT]) stall_open[PORT] = open;
+        end
       end
+      live_edges = eng_rst_n ? live_edges + 1 : 0;
 
       // AR HANDSHAKE
       if (arvalid && arready) begin
@@ -138,7 +171,7 @@ module tb_hbm_rd #(
       // ENGINE RESET
       // Responses due during the engine's reset are held to just after it, so that
       // they reach the engine in its quiet interval.
-      if (!eng_rst_n) begin
+      if (!eng_rst_n && !reset_beats) begin
         foreach (pending[i]) begin
           if (pending[i].due < cycle + STALE_HOLD) pending[i].due = cycle + STALE_HOLD;
         end
@@ -157,10 +190,27 @@ module tb_hbm_rd #(
           ids_seen[pending[i].id] = 1'b1;
         end
 
+        // With rd_switch the due bursts with the fewest beats sent go first, so that every
+        // due burst is open before any gets its second beat, and the burst of the last
+        // beat steps aside for any other.
+        if (rd_switch && reorder && candidates.size() > 0) begin
+          fewest = pending[candidates[0]].beat;
+          foreach (candidates[i]) begin
+            if (pending[candidates[i]].beat < fewest) fewest = pending[candidates[i]].beat;
+          end
+          candidates = candidates.find(c) with (pending[c].beat == fewest);
+          others = candidates.find(c) with (int'(pending[c].id) != last_id);
+          if (others.size() > 0) candidates = others;
+        end
+
+        gap = PORT != PORT_M && rd_gap > 0 && (cycle / rd_gap) % 2 == 1;
         chosen = -1;
-        if (candidates.size() > 0 && !draw_pct(PORT, bp_pct)) begin
+        if (candidates.size() > 0 && !gap && !draw_pct(PORT, bp_pct)) begin
           index = find_serial(current_serial);
-          if (index >= 0 && (index inside {candidates}) && (!reorder || draw_pct(PORT, 50))) begin
+          stick = index >= 0 && (index inside {candidates});
+          if (rd_switch && reorder) begin
+            chosen = candidates[draw(PORT)%candidates.size()];
+          end else if (stick && (!reorder || draw_pct(PORT, 50))) begin
             chosen = index;
           end else if (!reorder) begin
             chosen = candidates[0];

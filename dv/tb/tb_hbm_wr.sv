@@ -53,6 +53,7 @@ module tb_hbm_wr #(
   response_t responses[$];
   int current = -1;  // response on the bus
   bit started = 1'b0;
+  int unsigned live_edges = 0;  // rising edges with the engine's reset released
 
   initial begin
     awready = 1'b0;
@@ -90,10 +91,15 @@ module tb_hbm_wr #(
           entry = mem_read(responses[current].addr);
           last_entry_error = entry[16];
         end
-        if (responses[current].epoch != reset_epoch) stale_responses++;
+        if (responses[current].epoch != reset_epoch) begin
+          stale_responses++;
+          port_stale[STREAM]++;
+        end
+        if (live_edges == 2) first_cycle_responses[STREAM]++;
         responses.delete(current);
         current = -1;
       end
+      live_edges = eng_rst_n ? live_edges + 1 : 0;
 
       // AW HANDSHAKE
       if (awvalid && awready) begin
@@ -154,7 +160,7 @@ module tb_hbm_wr #(
         w_last.delete();
         w_bursts = 0;
       end
-      if (!eng_rst_n) begin
+      if (!eng_rst_n && !reset_beats) begin
         foreach (responses[i]) begin
           if (responses[i].due < cycle + STALE_HOLD) responses[i].due = cycle + STALE_HOLD;
         end

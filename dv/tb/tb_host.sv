@@ -54,6 +54,7 @@ module tb_host (
   localparam int RESET_CYCLES = 8;
   localparam int POLL_GAP = 16;  // cycles between CRING_PROD polls
   localparam int HOST_STREAM = 8;
+  localparam string PORT_NAMES[NUM_PORTS] = '{"k", "v", "m_read", "m_write"};
 
   // CASE FILES
   string case_dir;
@@ -73,10 +74,20 @@ module tb_host (
   bit mixed_keys;  // those jobs differ in key size
   bit verbose;
   bit overlap_reads;
+  bit overlap_lag;  // the read of an overlapped write starts 0 to 3 cycles after it
+  int unsigned overlap_same;  // overlapped reads taken in the cycle of their write
+  int unsigned overlap_next;  // and in the cycle after it
+  bit no_skew;  // AW and W of the next writes go out together
+  longint unsigned release_cycle;  // cycle in which the last engine reset was released
 
   initial begin
     verbose = $test$plusargs("verbose");
     overlap_reads = $test$plusargs("overlap_reads");
+    overlap_lag = $test$plusargs("overlap_lag");
+    no_skew = 1'b0;
+    release_cycle = 0;
+    overlap_same = 0;
+    overlap_next = 0;
     dring_head = '0;
     prod_seen = '0;
     cmpl_index = '0;
@@ -111,6 +122,20 @@ module tb_host (
     $display("RESULT v_rready_low=%0d", v_rready_low);
     $display("RESULT stale_responses=%0d", stale_responses);
     $display("RESULT recovery_cycles=%0d", recovery_cycles);
+    if (overlap_reads) begin
+      $display("RESULT overlap_same_cycle=%0d", overlap_same);
+      $display("RESULT overlap_next_cycle=%0d", overlap_next);
+    end
+    foreach (PORT_NAMES[p]) begin
+      $display("RESULT %s_stale=%0d", PORT_NAMES[p], port_stale[p]);
+      $display("RESULT %s_first_cycle=%0d", PORT_NAMES[p], first_cycle_responses[p]);
+      if (p < NUM_PORTS - 1) begin
+        $display("RESULT %s_first_beat_errors=%0d", PORT_NAMES[p], first_beat_errors[p]);
+        $display("RESULT %s_last_beat_errors=%0d", PORT_NAMES[p], last_beat_errors[p]);
+        $display("RESULT %s_stall_open=%0d", PORT_NAMES[p], stall_open[p]);
+        $display("RESULT %s_id_switches=%0d", PORT_NAMES[p], id_switches[p]);
+      end
+    end
     if (first_kv_cycle >= 0 && last_cmpl_cycle > first_kv_cycle) begin
       span = last_cmpl_cycle - first_kv_cycle;
       $display("RESULT first_kv_cycle=%0d", first_kv_cycle);
@@ -153,6 +178,10 @@ module tb_host (
 
     aw_delay = draw_pct(HOST_STREAM, 25) ? draw_range(HOST_STREAM, 1, 3) : 0;
     w_delay  = draw_pct(HOST_STREAM, 25) ? draw_range(HOST_STREAM, 1, 3) : 0;
+    if (no_skew) begin
+      aw_delay = 0;
+      w_delay  = 0;
+    end
     @(negedge clk);
     axl_awaddr  = offset;
     axl_wdata   = value;
@@ -218,14 +247,18 @@ module tb_host (
 
   // With +overlap_reads a write to such a register goes out together with a read of
   // it. A read taken no later than the write must return the value before the write.
+  // With +overlap_lag as well, a read taken after the write may return the old value or
+  // the new one, which a read after the write's response gives, but nothing else.
   task automatic reg_write(logic [11:0] offset, logic [31:0] value);
     logic [1:0] resp;
     logic [1:0] read_resp;
     logic [31:0] old_value;
     logic [31:0] read_value;
+    logic [31:0] new_value;
     longint unsigned write_cycle;
     longint unsigned read_cycle;
     longint unsigned slot_addr;
+    int unsigned lag;
 
     // The jobs are listed before the write, because the engine may read their pages
     // before its response is back.
@@ -238,9 +271,13 @@ module tb_host (
 
     if (overlap_reads && host_owned(offset)) begin
       axl_read(offset, old_value, read_resp, read_cycle);
+      lag = overlap_lag ? draw_range(HOST_STREAM, 0, 3) : 0;
       fork
         axl_write(offset, value, resp, write_cycle);
-        axl_read(offset, read_value, read_resp, read_cycle);
+        begin
+          repeat (lag) @(negedge clk);
+          axl_read(offset, read_value, read_resp, read_cycle);
+        end
       join
       if (verbose) begin
         $display("host: cycle %0d: read of %h taken in cycle %0d, write in %0d", cycle, offset,
@@ -253,6 +290,20 @@ module tb_host (
              read_value,
              old_value
              ));
+      end
+      if (read_cycle == write_cycle) overlap_same++;
+      if (read_cycle == write_cycle + 1) overlap_next++;
+      if (overlap_lag && read_cycle > write_cycle) begin
+        axl_read(offset, new_value, read_resp, read_cycle);
+        if (read_value !== old_value && read_value !== new_value) begin
+          fail($sformatf(
+               "register %h read after its write returned %h, neither %h before nor %h after",
+               offset,
+               read_value,
+               old_value,
+               new_value
+               ));
+        end
       end
     end else begin
       axl_write(offset, value, resp, write_cycle);
@@ -289,9 +340,10 @@ module tb_host (
     #(CLOCK_PERIOD / 4);
     eng_rst_n = 1'b0;
     reset_epoch++;
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     #(CLOCK_PERIOD / 4);
     eng_rst_n = 1'b1;
+    release_cycle = cycle;
     @(posedge clk);
 
     dring_head  = '0;
@@ -306,6 +358,72 @@ module tb_host (
     pool_pages  = 0;
     page_stride = 0;
     jobs_reset();
+  endtask
+
+  // ACCESSES ACROSS A RESET
+  // A write and a read of one register are put on the bus while the engine is in
+  // reset and held there. Neither may be taken before the engine leaves reset, the write
+  // must be answered OKAY, and the read returns the reset value unless it was taken
+  // after the write. The value written must then read back.
+  task automatic reset_access(logic [11:0] offset, logic [31:0] reset_value, logic [31:0] value);
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    logic [31:0] read_value;
+    logic [31:0] final_value;
+    longint unsigned write_cycle;
+    longint unsigned read_cycle;
+    longint unsigned first_cycle;
+
+    no_skew = 1'b1;
+    fork
+      engine_reset();
+      begin
+        @(negedge eng_rst_n);
+        @(posedge clk);
+        fork
+          axl_write(offset, value, write_resp, write_cycle);
+          axl_read(offset, read_value, read_resp, read_cycle);
+        join
+      end
+    join
+    no_skew = 1'b0;
+
+    first_cycle = release_cycle + 2;
+    $display("host: reset_access %h: write taken %0d and read %0d cycles into the engine's run",
+             offset, longint'(write_cycle) - longint'(first_cycle),
+             longint'(read_cycle) - longint'(first_cycle));
+    if (write_cycle < first_cycle || read_cycle < first_cycle) begin
+      fail($sformatf(
+           "register %h: access taken in reset (write %0d, read %0d, release %0d)",
+           offset,
+           write_cycle,
+           read_cycle,
+           release_cycle
+           ));
+    end
+    if (write_resp != AXI_RESP_OKAY) begin
+      fail($sformatf("register %h: write after reset answered %0d", offset, write_resp));
+    end
+    if (read_cycle <= write_cycle ? read_value !== reset_value :
+        !(read_value inside {reset_value, value})) begin
+      fail($sformatf(
+           "register %h: read across reset returned %h, reset value %h, written %h",
+           offset,
+           read_value,
+           reset_value,
+           value
+           ));
+    end
+    axl_read(offset, final_value, read_resp, read_cycle);
+    if (final_value !== value) begin
+      fail($sformatf(
+           "register %h: %h written across reset, %h read back", offset, value, final_value));
+    end
+    case (offset)
+      REG_DRING_BASE_LO: dring_base[31:0] = value;
+      REG_CRING_BASE_LO: cring_base[31:0] = value;
+      default: ;
+    endcase
   endtask
 
   // FILE READING
@@ -433,6 +551,10 @@ module tb_host (
     if ($value$plusargs("hold_lo=%h", addr)) hold_lo = addr;
     if ($value$plusargs("hold_hi=%h", addr)) hold_hi = addr;
     if ($value$plusargs("hold_cycles=%d", number)) hold_cycles = number;
+    if ($value$plusargs("reset_cycles=%d", number)) reset_cycles = number;
+    if ($value$plusargs("rd_gap=%d", number)) rd_gap = number;
+    reset_beats = $test$plusargs("reset_beats");
+    rd_switch   = $test$plusargs("rd_switch");
 
     read_lines({case_dir, "/mem.hex"}, lines);
     foreach (lines[i]) begin
@@ -549,6 +671,7 @@ module tb_host (
 
   task automatic finish_case();
     int unsigned number;
+    bit edge_errors;
     int unsigned min_pct;
     real keys;
     real rate;
@@ -586,6 +709,38 @@ module tb_host (
     if ($test$plusargs("expect_stale") && stale_responses == 0) begin
       fail("no response to a request from before the reset arrived after it");
     end
+    if (overlap_lag && (overlap_same == 0 || overlap_next == 0)) begin
+      fail($sformatf(
+           "%0d reads taken in the cycle of their write and %0d in the cycle after, both wanted",
+           overlap_same,
+           overlap_next
+           ));
+    end
+    foreach (PORT_NAMES[p]) begin
+      if ($test$plusargs("expect_stale_ports") && port_stale[p] == 0) begin
+        fail($sformatf("no response on the %s port crossed a reset", PORT_NAMES[p]));
+      end
+      if ($test$plusargs("expect_first_cycle") && first_cycle_responses[p] == 0) begin
+        fail($sformatf("no response on the %s port in the first cycle after reset", PORT_NAMES[p]));
+      end
+      edge_errors = first_beat_errors[p] > 0 && last_beat_errors[p] > 0;
+      if ($test$plusargs("expect_edge_errors") && p < NUM_PORTS - 1 && !edge_errors) begin
+        fail($sformatf(
+             "%s port: %0d errors on a first beat alone, %0d on a last beat alone",
+             PORT_NAMES[p],
+             first_beat_errors[p],
+             last_beat_errors[p]
+             ));
+      end
+      if ($value$plusargs("min_stall_open=%d", number) && p < 2 && stall_open[p] < number) begin
+        fail($sformatf(
+             "%s port: RREADY low with at most %0d bursts open, %0d wanted",
+             PORT_NAMES[p],
+             stall_open[p],
+             number
+             ));
+      end
+    end
     check_memory();
     print_results();
     if (errors == 0) $display("TB PASS");
@@ -597,6 +752,7 @@ module tb_host (
     string word;
     logic [31:0] offset;
     logic [31:0] value;
+    logic [31:0] reset_value;
     logic [31:0] mask;
     logic [31:0] actual;
     logic [1:0] resp;
@@ -642,6 +798,12 @@ module tb_host (
         repeat (count) @(posedge clk);
       end
       "reset": engine_reset();
+      "reset_access": begin
+        if ($sscanf(line, "%s %h %h %h", word, offset, reset_value, value) != 4) begin
+          fail({"bad line: ", line});
+        end
+        reset_access(offset[11:0], reset_value, value);
+      end
       "end":   finish_case();
       default: fail({"unknown command: ", line});
     endcase

@@ -43,6 +43,16 @@ package tb_pkg;
   longint unsigned hold_hi = 0;
   int unsigned hold_cycles = 0;
 
+  // PORT STRESS KNOBS
+  // All off by default. reset_beats presents responses that fall due in the engine's
+  // reset at once instead of holding them past it, and rd_switch gives every R beat
+  // another ID than the beat before whenever another burst is due. With rd_gap N the K
+  // and V ports present no beat in every other window of N cycles.
+  bit reset_beats = 1'b0;
+  bit rd_switch = 1'b0;
+  int unsigned rd_gap = 0;
+  int unsigned reset_cycles = 8;
+
   // ERROR RANGES
   longint unsigned err_lo[$];
   longint unsigned err_hi[$];
@@ -109,6 +119,22 @@ package tb_pkg;
   bit last_entry_error = 1'b0;
   longint unsigned k_bursts = 0;
   longint unsigned v_bursts = 0;
+
+  // PORT FIGURES
+  // Indexed by port: 0 K, 1 V, 2 M read, 3 M write.
+  localparam int NUM_PORTS = 4;
+  longint unsigned port_stale[NUM_PORTS] = '{default: 0};
+  longint unsigned first_cycle_responses[NUM_PORTS] = '{
+      default: 0
+  };  // taken in the first live cycle
+  longint unsigned first_beat_errors[NUM_PORTS] = '{default: 0};  // on beat 0 of a longer burst
+  longint unsigned last_beat_errors[NUM_PORTS] = '{
+      default: 0
+  };  // on the last beat of a longer burst
+  int unsigned stall_open[NUM_PORTS] = '{
+      default: 0
+  };  // most bursts begun and unfinished at RREADY low
+  longint unsigned id_switches[NUM_PORTS] = '{default: 0};  // back-to-back beats of different IDs
 
   // Completion ring as the host programmed it, for the completion time stamp.
   longint unsigned cring_base = 0;
