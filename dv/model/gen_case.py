@@ -1127,6 +1127,134 @@ SCENARIOS.update({
 })
 
 
+# SCENARIOS OF THE PORT CHECKS
+
+
+def scenario_burst_edge_errors(seed):
+    """Read errors on the first beat alone and on the last beat alone of K, V and M bursts,
+    SLVERR and DECERR, each job followed by a clean one."""
+    case = CaseBuilder(seed)
+    regs = case.regs
+    responses = ("SLVERR", "DECERR")
+
+    def good():
+        seq = case.add_sequence(40, 16, FP8, 128, heads=1)
+        case.submit(case.job(seq, group=4))
+
+    # K and V slices of one burst (16 beats) and of two 4 KB bursts
+    for number, pool in enumerate((regs.kpool_base, regs.vpool_base)):
+        for edge in range(2):
+            seq = case.add_sequence(48, 16, FP8, 128, heads=2)
+            case.submit(case.job(seq, group=4, kvheads=2))
+            addr = pool + seq.pages[1] * regs.page_stride + 2048 + edge * 15 * 128
+            case.fault(addr, addr + 127, responses[(number + edge) % 2])
+            good()
+        for edge in range(2):
+            seq = case.add_sequence(40, 16, BF16, 256, heads=1)
+            case.submit(case.job(seq, group=2))
+            addr = pool + seq.pages[1] * regs.page_stride + 4096 - 128 + edge * 128
+            case.fault(addr, addr + 127, responses[edge])
+            good()
+
+    # descriptor, one beat of the two
+    for edge in range(2):
+        seq = case.add_sequence(48, 16, FP8, 128, heads=1)
+        case.submit(case.job(seq, group=4))
+        slot = regs.dring_base + 64 * (len(case.descs) - 1) + 32 * edge
+        case.fault(slot, slot + 31, responses[edge])
+        good()
+
+    # block table of 40 entries, its first and its last beat
+    for edge in range(2):
+        seq = case.add_sequence(640, 16, FP8, 128, heads=1)
+        case.submit(case.job(seq, group=2))
+        addr = seq.bt_addr + edge * 4 * 32
+        case.fault(addr, addr + 31, responses[edge])
+        good()
+
+    # queries of four rows
+    for edge in range(2):
+        seq = case.add_sequence(48, 16, FP8, 128, heads=1)
+        desc = case.submit(case.job(seq, group=4))
+        addr = desc.q_addr + edge * (4 * 256 - 32)
+        case.fault(addr, addr + 31, responses[edge])
+        good()
+
+    # per-token scale runs of a 64-token page (eight beats)
+    for edge, base in enumerate((regs.kscale_base, regs.vscale_base)):
+        seq = case.add_sequence(150, 64, INT8, 128, heads=1, smode=P["SMODE_TOKEN"])
+        case.submit(case.job(seq, group=4, smode=P["SMODE_TOKEN"]))
+        addr = base + seq.pages[1] * regs.scale_stride + edge * 7 * 32
+        case.fault(addr, addr + 31, responses[edge])
+        good()
+
+    # partial-state records of a merge (17 beats each), header and last beat
+    for edge in range(2):
+        seq = case.add_sequence(96, 16, FP8, 128, heads=1)
+        part = case.submit(case.job(seq, opcode=P["JOB_PARTITION"], group=2, part_pages=2,
+                                    part_count=3))
+        merge = case.submit(case.merge_job(part))
+        addr = model.psrec_addr(merge, merge.aux_addr, 1, 0, 1) + edge * (32 + 4 * 128 - 32)
+        case.fault(addr, addr + 31, responses[edge])
+        good()
+    return case
+
+
+class ResetPortsCase(CaseBuilder):
+    """Reset in mid traffic on every port. After the quiet interval nothing may be left
+    outstanding, and the jobs then run again from ring index 0."""
+
+    def script(self, timeout):
+        lines = super().script(timeout)
+        after = lines.index("reset") + 3
+        idle = 1 << P["STATUS_IDLE_BIT"]
+        checks = [f"wait {P['QUIET_CYCLES'] + 100}",
+                  f"expect_reg {P['REG_OUTST_K']:03X} 0 FFFFFFFF",
+                  f"expect_reg {P['REG_OUTST_V']:03X} 0 FFFFFFFF",
+                  f"expect_reg {P['REG_OUTST_M']:03X} 0 FFFFFFFF",
+                  f"expect_reg {P['REG_STATUS']:03X} {idle:X} 70F"]
+        return lines[:after] + checks + lines[after:]
+
+
+def scenario_reset_ports(seed):
+    """A long per-token-scale decode keeps K and V beats and M scale reads in flight, and
+    the outputs of short decodes ahead of it wait for slow write responses, when the
+    engine is reset about 2,300 cycles after the quiet interval of power-on."""
+    case = ResetPortsCase(seed)
+    case.lat = (200, 400, 1000, 2000)
+    case.reset_wait = 6300
+    for length in (48, 80, 128):
+        seq = case.add_sequence(length, 16, FP8, 128, heads=2)
+        case.submit(case.job(seq, group=4, kvheads=2))
+    seq = case.add_sequence(3000, 16, FP8, 128, heads=1, smode=P["SMODE_TOKEN"])
+    case.submit(case.job(seq, group=8, smode=P["SMODE_TOKEN"]))
+    for length in (300, 500):
+        seq = case.add_sequence(length, 16, FP8, 128, heads=2)
+        case.submit(case.job(seq, group=4, kvheads=2))
+    return case
+
+
+def scenario_kv_stall(seed):
+    """Short read latency against a slow gate (d = 64 at one byte, so a key is half a beat),
+    so that returns meet unread slots and the K and V write queues fill. Slices of 16 beats
+    let 32 bursts share the 512-beat buffer, so that every ID can be open at a stall."""
+    case = CaseBuilder(seed)
+    case.lat = (1, 40, 200, 400)
+    case.backpressure = 0
+    seq = case.add_sequence(2000, 32, FP8, 64, heads=8)
+    case.submit(case.job(seq, group=8, kvheads=8))
+    seq = case.add_sequence(1500, 16, INT8, 64, heads=4, smode=P["SMODE_TOKEN"])
+    case.submit(case.job(seq, group=4, kvheads=4, smode=P["SMODE_TOKEN"]))
+    return case
+
+
+SCENARIOS.update({
+    "burst_edge_errors": (scenario_burst_edge_errors, 52),
+    "reset_ports": (scenario_reset_ports, 53),
+    "kv_stall": (scenario_kv_stall, 54),
+})
+
+
 def build(name, seed=None):
     builder, default_seed = SCENARIOS[name]
     case = builder(default_seed if seed is None else seed)

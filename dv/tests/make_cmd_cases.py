@@ -823,11 +823,54 @@ def case_watchdog_charge():
     return case
 
 
+def case_reg_overlap():
+    # The register checks of reg_access, run with reads that meet their writes in the
+    # same and in the following cycles (the test list sets the testbench options).
+    case = case_reg_access()
+    case.name = "reg_overlap"
+    return case
+
+
+def case_reset_access():
+    # A register write and a read of one register wait on the bus through each reset and
+    # are taken after it, first with the engine idle, then with descriptor, completion and
+    # output traffic in flight, then inside the quiet interval of the reset before.
+    case = Case("reset_access")
+    case.settings += ["seed 14", "lat 200 400 200 400", "timeout 400000"]
+    for slot in range(4):
+        case.slot(slot, desc(tag=0x900 + slot, out=OUT_ADDR + OUT_SPAN * slot))
+        case.zero_output(slot)
+
+    case.line(f"reset_access {DRING_BASE_LO:03X} 0 {DRING_BASE:X}")
+    case.line(f"reset_access {IRQ_ENABLE:03X} 0 F")
+    case.line("wait 4200")
+
+    case.setup(dring_log2=2, cring_log2=2)
+    case.line("submit 4")
+    case.line("wait 250")
+    case.line(f"reset_access {WDOG_LIMIT:03X} 0 1234")
+    case.line("wait 300")
+    case.line(f"reset_access {KPOOL_BASE_LO:03X} 0 {KPOOL_BASE:X}")
+
+    case.line("wait 4200")
+    case.expect_reg(OUTST_M, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.setup(dring_log2=2, cring_log2=2)
+    case.line("submit 4")
+    case.line("wait_cmpl 4")
+    for slot in range(4):
+        case.expect_cmpl.append(completion(0x900 + slot, slot))
+    case.expect_reg(JOBS_DONE, 4)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
 def main():
     for build in (case_reg_reset, case_reg_access, case_malformed_only, case_ring_wrap,
                   case_ring_index_wrap,
                   case_cmpl_order, case_irq, case_quiesce, case_reset_mid, case_ring_errors,
-                  case_ring_stop, case_drain, case_ring_config, case_watchdog_charge):
+                  case_ring_stop, case_drain, case_ring_config, case_watchdog_charge,
+                  case_reg_overlap, case_reset_access):
         build().write()
 
 
