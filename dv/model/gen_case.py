@@ -1248,10 +1248,55 @@ def scenario_kv_stall(seed):
     return case
 
 
+def scenario_kv_stall_errors(seed):
+    """The stall of kv_stall with a K error on the last beat of a slice and a V error on the
+    first beat of another, each in the middle of a job, and a clean job behind them."""
+    case = CaseBuilder(seed)
+    case.lat = (1, 40, 200, 400)
+    case.backpressure = 0
+    regs = case.regs
+    slice_bytes = 32 * 64
+    for pool, head, response in ((regs.kpool_base, 5, "SLVERR"), (regs.vpool_base, 2, "DECERR")):
+        seq = case.add_sequence(2000, 32, FP8, 64, heads=8)
+        case.submit(case.job(seq, group=8, kvheads=8))
+        addr = pool + seq.pages[40] * regs.page_stride + head * slice_bytes
+        if pool == regs.kpool_base:
+            addr += slice_bytes - 128
+        case.fault(addr, addr + 127, response)
+    seq = case.add_sequence(1500, 16, INT8, 64, heads=4, smode=P["SMODE_TOKEN"])
+    case.submit(case.job(seq, group=4, kvheads=4, smode=P["SMODE_TOKEN"]))
+    return case
+
+
+class StallResetCase(ResetPortsCase):
+    """Reset in the first cycle with K or V RREADY low after the usual wait."""
+
+    def script(self, timeout):
+        lines = super().script(timeout)
+        at = lines.index("reset")
+        return lines[:at] + ["wait_stall"] + lines[at:]
+
+
+def scenario_kv_stall_reset(seed):
+    """The stall of kv_stall cut by a reset while RREADY is low, about 1,000 cycles into
+    the first job's keys."""
+    case = StallResetCase(seed)
+    case.lat = (1, 40, 200, 400)
+    case.backpressure = 0
+    case.reset_wait = 5000
+    seq = case.add_sequence(2000, 32, FP8, 64, heads=8)
+    case.submit(case.job(seq, group=8, kvheads=8))
+    seq = case.add_sequence(1500, 16, INT8, 64, heads=4, smode=P["SMODE_TOKEN"])
+    case.submit(case.job(seq, group=4, kvheads=4, smode=P["SMODE_TOKEN"]))
+    return case
+
+
 SCENARIOS.update({
     "burst_edge_errors": (scenario_burst_edge_errors, 52),
     "reset_ports": (scenario_reset_ports, 53),
     "kv_stall": (scenario_kv_stall, 54),
+    "kv_stall_errors": (scenario_kv_stall_errors, 60),
+    "kv_stall_reset": (scenario_kv_stall_reset, 61),
 })
 
 

@@ -133,6 +133,7 @@ module tb_hbm_rd #(
           if (open > stall_open[PORT]) stall_open[PORT] = open;
         end
       end
+      rd_stalled[PORT] = eng_rst_n && rvalid && !rready;
       live_edges = eng_rst_n ? live_edges + 1 : 0;
 
       // AR HANDSHAKE

@@ -404,8 +404,7 @@ module tb_host (
     if (write_resp != AXI_RESP_OKAY) begin
       fail($sformatf("register %h: write after reset answered %0d", offset, write_resp));
     end
-    if (read_cycle <= write_cycle ? read_value !== reset_value :
-        !(read_value inside {reset_value, value})) begin
+    if (read_value !== reset_value && (read_cycle <= write_cycle || read_value !== value)) begin
       fail($sformatf(
            "register %h: read across reset returned %h, reset value %h, written %h",
            offset,
@@ -792,6 +791,9 @@ module tb_host (
       end
       "wait_irq": begin
         while (irq !== 1'b1) @(negedge clk);
+      end
+      "wait_stall": begin
+        do @(negedge clk); while (!rd_stalled[0] && !rd_stalled[1]);
       end
       "wait": begin
         void'($sscanf(line, "%s %d", word, count));

@@ -135,6 +135,7 @@ package tb_pkg;
       default: 0
   };  // most bursts begun and unfinished at RREADY low
   longint unsigned id_switches[NUM_PORTS] = '{default: 0};  // back-to-back beats of different IDs
+  bit rd_stalled[NUM_PORTS] = '{default: 0};  // RVALID high and RREADY low at the last edge
 
   // Completion ring as the host programmed it, for the completion time stamp.
   longint unsigned cring_base = 0;

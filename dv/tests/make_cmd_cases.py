@@ -833,8 +833,8 @@ def case_reg_overlap():
 
 def case_reset_access():
     # A register write and a read of one register wait on the bus through each reset and
-    # are taken after it, first with the engine idle, then with descriptor, completion and
-    # output traffic in flight, then inside the quiet interval of the reset before.
+    # are taken after it: with the engine idle, inside the quiet interval of the reset
+    # before, with descriptor reads in flight, and in that quiet interval again.
     case = Case("reset_access")
     case.settings += ["seed 14", "lat 200 400 200 400", "timeout 400000"]
     for slot in range(4):
