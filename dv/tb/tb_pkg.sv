@@ -45,9 +45,10 @@ package tb_pkg;
 
   // PORT STRESS KNOBS
   // All off by default. reset_beats presents responses that fall due in the engine's
-  // reset at once instead of holding them past it, and rd_switch gives every R beat
-  // another ID than the beat before whenever another burst is due. With rd_gap N the K
-  // and V ports present no beat in every other window of N cycles.
+  // reset at once instead of holding them past it. rd_switch sends the next R beat from
+  // a due burst with the fewest beats sent, of another ID than the last beat where it
+  // can. With rd_gap N the K and V ports present no beat in every other window of N
+  // cycles.
   bit reset_beats = 1'b0;
   bit rd_switch = 1'b0;
   int unsigned rd_gap = 0;
@@ -121,20 +122,17 @@ package tb_pkg;
   longint unsigned v_bursts = 0;
 
   // PORT FIGURES
-  // Indexed by port: 0 K, 1 V, 2 M read, 3 M write.
+  // Indexed by port (0 K, 1 V, 2 M read, 3 M write): responses to requests from before a
+  // reset, responses taken in the first live cycle, errors on the first or on the last
+  // beat alone of a longer burst, most bursts open at a cycle with RREADY low, and beats
+  // of another ID than the beat before.
   localparam int NUM_PORTS = 4;
   longint unsigned port_stale[NUM_PORTS] = '{default: 0};
-  longint unsigned first_cycle_responses[NUM_PORTS] = '{
-      default: 0
-  };  // taken in the first live cycle
-  longint unsigned first_beat_errors[NUM_PORTS] = '{default: 0};  // on beat 0 of a longer burst
-  longint unsigned last_beat_errors[NUM_PORTS] = '{
-      default: 0
-  };  // on the last beat of a longer burst
-  int unsigned stall_open[NUM_PORTS] = '{
-      default: 0
-  };  // most bursts begun and unfinished at RREADY low
-  longint unsigned id_switches[NUM_PORTS] = '{default: 0};  // back-to-back beats of different IDs
+  longint unsigned first_cycle_responses[NUM_PORTS] = '{default: 0};
+  longint unsigned first_beat_errors[NUM_PORTS] = '{default: 0};
+  longint unsigned last_beat_errors[NUM_PORTS] = '{default: 0};
+  int unsigned stall_open[NUM_PORTS] = '{default: 0};
+  longint unsigned id_switches[NUM_PORTS] = '{default: 0};
   bit rd_stalled[NUM_PORTS] = '{default: 0};  // RVALID high and RREADY low at the last edge
 
   // Completion ring as the host programmed it, for the completion time stamp.
