@@ -188,6 +188,8 @@ gate-decode: $(GATE_NETLIST)
 PNR_TOP ?= hh_top
 PNR_PARAMS ?= NUM_ROWS=1 DOT_WIDTH=32
 PNR_NAME ?= hh_top_r1_d32
+# Synthesis keeps the borders of these modules, and each is proved apart.
+PNR_KEEP ?= hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_score hh_wgt hh_out hh_mrg
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
 PNR_FLOW_DIRS := results reports logs
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
