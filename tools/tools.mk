@@ -52,10 +52,14 @@ SYNTH_FLAT_UNITS := hh_out_row hh_score
 SYNTH_CHECK ?= python3 tools/synth_check.py
 
 # Layout synthesis keeps its inner stages, which guide the equivalence checker.
+# It also keeps the modules of PNR_KEEP (set in the Makefile) with the ports of
+# their text, each built in place with the timing of the whole engine, so that
+# each one and the top's own logic are proved apart.
 PNR_THREADS ?= 4
-PNR_SYNTH_FLAGS := $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+PNR_KEEP_FLAGS = $(foreach module,$(PNR_KEEP),--keep $(module)) $(if $(PNR_KEEP),--in-place)
+PNR_SYNTH_FLAGS = $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --provable --threads $(PNR_THREADS) --blackbox fakeram7_64x256
+  --same-polarity --provable --threads $(PNR_THREADS) --blackbox fakeram7_64x256 $(PNR_KEEP_FLAGS)
 
 # $(call PNR_SYNTH_RUN,top,parameters NAME=VALUE,sdc,file list,output folder):
 # netlist.v, cells.txt and the stages folder
