@@ -12,7 +12,8 @@ ONLY ?=
 SEEDS_PER_TEST ?= 0
 
 .PHONY: all ci tools-check lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
-  gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv-route pnr-equiv soak clean
+  gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv-route pnr-equiv-units pnr-equiv-unit pnr-equiv \
+  soak clean
 
 all: ci
 
@@ -188,20 +189,22 @@ gate-decode: $(GATE_NETLIST)
 PNR_TOP ?= hh_top
 PNR_PARAMS ?= NUM_ROWS=1 DOT_WIDTH=32
 PNR_NAME ?= hh_top_r1_d32
-# Synthesis keeps the borders of these modules, and each is proved apart.
-PNR_KEEP ?= hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_score hh_wgt hh_out hh_mrg
+# Synthesis keeps the borders of these modules, and each is proved apart. The
+# reset synchronizer is among them because, inside the top's own proof, the
+# checker finds no partner for its output register and would need its rule on
+# reset pulses turned off.
+PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_score hh_wgt hh_out hh_mrg
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
 PNR_FLOW_DIRS := results reports logs
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
 PNR_REPORTS := $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
 PNR_LOGS := $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
 
-# pnr-check and the two proofs read the last flow run. Each runs even if
-# another fails.
+# pnr-check and the proofs read the last flow run. Each runs even if the other
+# fails.
 pnr: pnr-flow
 	status=0; \
 	  $(MAKE) pnr-check || status=1; \
-	  $(MAKE) pnr-equiv-route || status=1; \
 	  $(MAKE) pnr-equiv || status=1; \
 	  exit $$status
 
@@ -227,8 +230,23 @@ pnr-equiv-route:
 	$(EQUIV_CMD) --netlist $(PNR_DIR)/equiv_route $(PNR_TOP) $(PNR_RESULTS)/6_final.v \
 	  $(PNR_DIR)/synth/netlist.v
 
+# The synthesized netlist against the RTL, one kept module at a time, with the
+# kept modules below it as black boxes. make pnr-equiv-unit PNR_UNIT=u_kvf runs
+# the proof of one instance path (or of the top, by its name).
+PNR_UNIT ?= $(PNR_TOP)
+pnr-equiv-units:
+	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) \
+	  "$(PNR_PARAMS)" "$(PNR_KEEP)"
+
+pnr-equiv-unit:
+	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv_unit $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) \
+	  "$(PNR_PARAMS)" "$(PNR_KEEP)" --only $(PNR_UNIT)
+
+# Together the two prove the routed netlist equal to the RTL.
 pnr-equiv:
-	$(EQUIV_CMD) $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
-	  $(RTL_F) $(foreach p,$(PNR_PARAMS),-G $(p))
+	status=0; \
+	  $(MAKE) pnr-equiv-route || status=1; \
+	  $(MAKE) pnr-equiv-units || status=1; \
+	  exit $$status
 
 include Makefile.cov
