@@ -2,9 +2,8 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --kept WORK TOP NETLIST FILELIST PARAMS KEPT [--only NAME] [--hints STAGES]" >&2
-  echo "       $0 --module WORK TOP NETLIST_TOP NETLIST FILELIST [--hints STAGES] [-G NAME=VALUE ..]" \
-    "[--blackbox MODULE ..]" >&2
+  echo "usage: $0 --kept WORK TOP NETLIST FILELIST PARAMS KEPT [--only NAME]" >&2
+  echo "       $0 --module WORK TOP NETLIST_TOP NETLIST FILELIST [-G NAME=VALUE ..] [--blackbox MODULE ..]" >&2
   echo "       $0 --netlist WORK TOP NETLIST GOLDEN_NETLIST" >&2
   exit 2
 }
@@ -41,14 +40,10 @@ if [ "$mode" = "--kept" ]; then
   read -r -a kept <<< "$6"
   shift 6
   only=""
-  hints=()
-  while [ $# -gt 0 ]; do
-    case $1 in
-      --only) only=$2; shift 2 ;;
-      --hints) hints=(--hints "$2"); shift 2 ;;
-      *) usage ;;
-    esac
-  done
+  if [ $# -gt 0 ]; then
+    [ $# -eq 2 ] && [ "$1" = "--only" ] || usage
+    only=$2
+  fi
 
   rm -rf "$work"
   mkdir -p "$work"
@@ -75,14 +70,10 @@ if [ "$mode" = "--kept" ]; then
         proof_args+=(-G "$param")
       done
     fi
-    proof_hints=()
-    if [ "$name" = "$top" ]; then
-      proof_hints=("${hints[@]}")
-    fi
     echo "== $name: $source against $net_top"
     result=0
     "$script" --module "$work/${name//\//.}" "$source" "$net_top" "$work/plan/$file" "$filelist" \
-      "${proof_hints[@]}" "${proof_args[@]}" "${boxes[@]}" || result=$?
+      "${proof_args[@]}" "${boxes[@]}" || result=$?
     [ $result -eq 0 ] || status=1
     printf "%-16s %-12s exit %s, %s\n" "$name" "$source" "$result" \
       "$(sed -n 's/^eqcheck exit [0-9]*, //p' "$work/${name//\//.}/usage.txt" 2>/dev/null || true)" \
@@ -134,12 +125,6 @@ else
   cp "$2" "$work/in/net.v"
   filelist=$3
   shift 3
-  hints_line=""
-  if [ "${1:-}" = "--hints" ]; then
-    cp -r "$(realpath "$2")" "$work/in/stages"
-    hints_line="hints: ['in/stages']"
-    shift 2
-  fi
   lib_args=()
   for lib in "${libs[@]}"; do
     lib_args+=(--lib "$lib")
@@ -175,7 +160,6 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 $reset_lines
-$hints_line
 JOB
 fi
 

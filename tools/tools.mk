@@ -51,10 +51,9 @@ SYNTH_FLAT_UNITS := hh_out_row hh_score
 # result note it cannot read.
 SYNTH_CHECK ?= python3 tools/synth_check.py
 
-# Layout synthesis keeps its inner stages, which guide the equivalence checker.
-# It also keeps the modules of PNR_KEEP (set in the Makefile) with the ports of
-# their text, each built in place with the timing of the whole engine, so that
-# each one and the top's own logic are proved apart.
+# Layout synthesis keeps the modules of PNR_KEEP (set in the Makefile) with the
+# ports of their text, each built in place with the timing of the whole engine,
+# so that each one and the top's own logic are proved apart.
 PNR_THREADS ?= 4
 PNR_KEEP_FLAGS = $(foreach module,$(PNR_KEEP),--keep $(module)) $(if $(PNR_KEEP),--in-place)
 PNR_SYNTH_FLAGS = $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
@@ -62,15 +61,16 @@ PNR_SYNTH_FLAGS = $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   --same-polarity --provable --threads $(PNR_THREADS) --blackbox fakeram7_64x256 $(PNR_KEEP_FLAGS)
 
 # $(call PNR_SYNTH_RUN,top,parameters NAME=VALUE,sdc,file list,output folder):
-# netlist.v, cells.txt and the stages folder
+# netlist.v and cells.txt
 PNR_SYNTH_RUN = $(SYNTH_CMD) --top $(1) $(foreach p,$(2),-G $(p)) $(PNR_SYNTH_FLAGS) --sdc $(3) \
-  --stages $(5)/stages -f $(4) -o $(5)/netlist.v --stat $(5)/cells.txt
+  -f $(4) -o $(5)/netlist.v --stat $(5)/cells.txt
 
 # The stock OpenROAD-flow-scripts flow with the router's own executable.
 PNR_FLOW_CMD ?= $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr) \
   NUM_CORES=$(PNR_THREADS)
 
-# Equivalence of a routed netlist with its RTL, proved or failed.
+# Equivalence of the layout's netlists with each other and with the RTL, proved
+# or failed.
 EQUIV_CMD ?= tools/equiv.sh
 
 # Tools of this file that make ci calls. make tools-check fails when one is missing.
