@@ -73,7 +73,7 @@ if [ "$mode" = "--kept" ]; then
     echo "== $name: $source against $net_top"
     result=0
     "$script" --module "$work/${name//\//.}" "$source" "$net_top" "$work/plan/$file" "$filelist" \
-      "${proof_args[@]}" "${boxes[@]}" || result=$?
+      "${proof_args[@]}" "${boxes[@]}" < /dev/null || result=$?
     [ $result -eq 0 ] || status=1
     printf "%-16s %-12s exit %s, %s\n" "$name" "$source" "$result" \
       "$(sed -n 's/^eqcheck exit [0-9]*, //p' "$work/${name//\//.}/usage.txt" 2>/dev/null || true)" \
