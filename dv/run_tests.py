@@ -7,6 +7,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -85,6 +86,32 @@ def read_known(path):
     return known
 
 
+def run_command(command, timeout=None, shell=False):
+    """Exit code, output and CPU seconds of a command and of every process it waited for."""
+    with tempfile.TemporaryFile() as out, tempfile.TemporaryFile() as err:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=err, shell=shell)
+        deadline = time.time() + timeout if timeout else None
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            # The child is killed before it is reaped, so its process ID cannot be reused.
+            if deadline and not timed_out and time.time() > deadline:
+                process.kill()
+                timed_out = True
+            time.sleep(0.1)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        err.seek(0)
+        stdout = out.read().decode(errors="replace")
+        stderr = err.read().decode(errors="replace")
+    cpu = usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return -1, stdout + "\nerror: run timed out\n", "", cpu
+    return process.returncode, stdout, stderr, cpu
+
+
 def expand(text, seed, build):
     return text.replace("{seed}", str(seed)).replace("{build}", build)
 
@@ -106,12 +133,12 @@ def prepare_case(test, seed, build, generator):
     """Return the case folder of one run, generating it when the test names a scenario."""
     source = test["source"]
     if source.startswith("unit:"):
-        return None, None
+        return None, None, 0.0
     if source == "case":
         folder = os.path.join(ROOT, "dv", "tests", "cases", test["name"])
         if not os.path.isdir(folder):
             raise RuntimeError(f"no case folder {folder}")
-        return folder, None
+        return folder, None, 0.0
     if not source.startswith("gen:"):
         raise RuntimeError(f"unknown source {source}")
     scenario = source[4:]
@@ -122,13 +149,13 @@ def prepare_case(test, seed, build, generator):
         key, _, value = expand(option, seed, build).partition("=")
         command += [f"--{key}", value] if value else [f"--{key}"]
     command.append(scenario)
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0:
-        raise RuntimeError(f"case generation failed: {result.stderr.strip()[-400:]}")
+    code, _, stderr, cpu = run_command(command)
+    if code != 0:
+        raise RuntimeError(f"case generation failed: {stderr.strip()[-400:]}")
     folder = os.path.join(out, scenario)
     if not os.path.isdir(folder):
         folder = out
-    return folder, shlex.join(command)
+    return folder, shlex.join(command), cpu
 
 
 def first_error(log):
@@ -158,20 +185,22 @@ def run_one(test, seed, args, built):
     header = []
 
     if args.build_cmd and not built.get((top, tuple(files))):
-        return label, False, "build failed", [], 0.0
+        return label, False, "build failed", [], 0.0, 0.0
     try:
-        folder, gen_command = prepare_case(test, seed, args.build, args.generator)
+        folder, gen_command, cpu = prepare_case(test, seed, args.build, args.generator)
     except RuntimeError as error:
-        return label, False, str(error), [], 0.0
+        return label, False, str(error), [], time.time() - started, 0.0
     if gen_command:
         header.append(f"# case: {gen_command}")
 
     if test["pre"]:
         pre = expand(test["pre"], seed, args.build)
         header.append(f"# pre: {pre}")
-        result = subprocess.run(pre, shell=True, cwd=ROOT, capture_output=True, text=True)
-        if result.returncode != 0:
-            return label, False, f"pre step failed: {result.stderr.strip()[-400:]}", [], 0.0
+        code, _, stderr, pre_cpu = run_command(pre, shell=True)
+        cpu += pre_cpu
+        if code != 0:
+            detail = f"pre step failed: {stderr.strip()[-400:]}"
+            return label, False, detail, [], time.time() - started, cpu
 
     objdir = object_dir(args, top, files)
     command = shlex.split(args.sim_cmd.format(top=top, objdir=objdir))
@@ -183,14 +212,9 @@ def run_one(test, seed, args, built):
     command += [expand(word, seed, args.build) for word in test["plusargs"]]
     header.append(f"# run: {shlex.join(command)}")
     try:
-        result = subprocess.run(
-            command, cwd=ROOT, capture_output=True, text=True, timeout=args.timeout
-        )
-        log = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        log = (expired.stdout or b"").decode(errors="replace") + "\nerror: run timed out\n"
-        code = -1
+        code, stdout, stderr, sim_cpu = run_command(command, timeout=args.timeout)
+        log = stdout + stderr
+        cpu += sim_cpu
     except OSError as error:
         log = f"error: simulator did not start: {error}\n"
         code = -1
@@ -204,7 +228,7 @@ def run_one(test, seed, args, built):
         if line.startswith("RESULT ") and line.split(None, 1)[1].split("=")[0] in SHOWN_RESULTS
     ]
     detail = "" if ok else first_error(log)
-    return label, ok, detail, results, time.time() - started
+    return label, ok, detail, results, time.time() - started, cpu
 
 
 def build_all(runs, args):
@@ -271,10 +295,12 @@ def main():
     built = build_all(runs, args) if args.build_cmd else {}
 
     passed = failed = known_failed = 0
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, test, seed, args, built) for test, seed in runs]
         for (test, _), future in zip(runs, futures):
-            label, ok, detail, results, seconds = future.result()
+            label, ok, detail, results, seconds, cpu = future.result()
+            total_cpu += cpu
             name = test["name"]
             if ok:
                 passed += 1
@@ -286,7 +312,7 @@ def main():
             else:
                 failed += 1
                 status = "FAIL"
-            line = f"{status:5} {label} ({seconds:.0f} s)"
+            line = f"{status:5} {label} ({seconds:.0f} s, {cpu:.0f} s CPU)"
             if ok and results:
                 line += " " + " ".join(results)
             if detail:
@@ -295,6 +321,7 @@ def main():
 
     if known_failed:
         print(f"{known_failed} known issues failed")
+    print(f"{len(runs)} runs took {total_cpu / 60:.1f} minutes of CPU time")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
