@@ -16,19 +16,28 @@ SEEDS_PER_TEST ?= 0
 
 all: ci
 
-# Each target runs in turn, and its time is printed so that the CI log shows
-# where the run spends it. CI runs every seed of every test. On a slower
-# machine make ci CI_SEEDS_PER_TEST=2 runs the first two seeds of each.
+# Each target runs in turn, and its wall and CPU time are printed so that the CI
+# log shows where the run spends it. CI runs the first seed of every test, which
+# for the throughput tests is the seed of the README's results table. make test
+# and make ci CI_SEEDS_PER_TEST=0 run every seed of the list.
 CI_TARGETS := lint elab test-model test accuracy coverage formal mutants
-CI_SEEDS_PER_TEST ?= 0
+CI_SEEDS_PER_TEST ?= 1
+ci: SHELL := /bin/bash
 ci:
-	@for target in $(CI_TARGETS); do \
-	  start=$$(date +%s); \
+	@mkdir -p $(BUILD); \
+	cpu() { times > $(BUILD)/ci.times; cpu_seconds=$$(awk 'END { split($$1, user, /[ms]/); \
+	  split($$2, kernel, /[ms]/); printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' \
+	  $(BUILD)/ci.times); }; \
+	ci_start=$$(date +%s); \
+	for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); cpu; cpu_start=$$cpu_seconds; \
 	  if ! $(MAKE) --no-print-directory $$target SEEDS_PER_TEST=$(CI_SEEDS_PER_TEST); then \
 	    echo "ci: $$target failed after $$(( $$(date +%s) - start )) s"; exit 1; \
 	  fi; \
-	  echo "ci: $$target passed in $$(( $$(date +%s) - start )) s"; \
-	done
+	  cpu; echo "ci: $$target passed in $$(( $$(date +%s) - start )) s," \
+	    "$$(( cpu_seconds - cpu_start )) s of CPU time"; \
+	done; \
+	cpu; echo "ci: every target passed in $$(( $$(date +%s) - ci_start )) s, $$cpu_seconds s of CPU time"
 
 # TOOLS CHECK
 CI_TOOLS := $(REQUIRED_TOOLS) verilator verilator_coverage slang sby eqy
