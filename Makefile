@@ -82,7 +82,8 @@ accuracy:
 
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
-# copy of the tree and run against the test that catches it.
+# copy of the tree and run against the test that catches it, on as many of its
+# seeds as SEEDS_PER_TEST gives (CI takes the first).
 # Rows proved equivalent (dv/mutants/eqy, dv/mutants/miter) are proved again
 # instead of run.
 # Waived survivors:
@@ -99,7 +100,8 @@ MUTANT_WAIVED ?= M15 M09
 MUTANT_KNOWN ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
-	  --build $(BUILD)/mutants --jobs $(JOBS) --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN)
+	  --build $(BUILD)/mutants --jobs $(JOBS) --seeds-per-test $(SEEDS_PER_TEST) \
+	  --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN)
 
 # PROTOCOL MODEL (outside CI)
 model:

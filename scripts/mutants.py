@@ -149,6 +149,8 @@ def run_test(copy, test, args):
                "--only", f"^{test}$", "--known", os.devnull]
     if args.seed is not None:
         command += ["--seed", str(args.seed)]
+    elif args.seeds_per_test:
+        command += ["--seeds-per-test", str(args.seeds_per_test)]
     try:
         status = subprocess.run(command, cwd=copy, capture_output=True, text=True,
                                 timeout=args.timeout)
@@ -323,6 +325,7 @@ def main():
     run_parser.add_argument("--sim-cmd", required=True)
     run_parser.add_argument("--sim-run-args", default="")
     run_parser.add_argument("--seed", type=int)
+    run_parser.add_argument("--seeds-per-test", type=int, default=0)
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--proof-timeout", type=int, default=600)
