@@ -140,16 +140,63 @@ module hh_kvf_chk #(
   assert property (kg_rvalid && kvf_k_rready |-> k_busy_q[kg_rid]);
   a_v_r_known :
   assert property (vg_rvalid && kvf_v_rready |-> v_busy_q[vg_rid]);
-  a_k_outst :
-  assert property (kvf_outst_k == $countones(k_busy_q));
-  a_v_outst :
-  assert property (kvf_outst_v == $countones(v_busy_q));
 
-  // RREADY DROPS ONLY WHEN THE WRITE QUEUE CANNOT TAKE ANOTHER BEAT
+  // The ports count bursts one cycle after the bus.
+  logic [5:0] k_busy_count_q;
+  logic [5:0] v_busy_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_busy_count_q <= '0;
+      v_busy_count_q <= '0;
+    end else begin
+      k_busy_count_q <= 6'($countones(k_busy_q));
+      v_busy_count_q <= 6'($countones(v_busy_q));
+    end
+  end
+
+  a_k_outst :
+  assert property (kvf_outst_k == k_busy_count_q);
+  a_v_outst :
+  assert property (kvf_outst_v == v_busy_count_q);
+
+  // RREADY IS HIGH WHILE THE WRITE QUEUE HAS ROOM FOR EVERY BEAT IN FLIGHT
+  // In flight are the beats in the input and capture registers, and one taken
+  // in every cycle with RREADY high.
+  wire [3:0] k_in_flight = 4'(u_kport.in_valid_q) + 4'(u_kport.cap_valid_q) + 4'(kvf_k_rready);
+  wire [3:0] v_in_flight = 4'(u_vport.in_valid_q) + 4'(u_vport.cap_valid_q) + 4'(kvf_v_rready);
+  wire [3:0] k_wq_free = 4'(u_kport.wq_free);
+  wire [3:0] v_wq_free = 4'(u_vport.wq_free);
+
   a_k_rready :
-  assert property (!kvf_k_rready |-> u_kport.wq_free <= 3'(u_kport.in_valid_q));
+  assert property (rst_n && k_wq_free > k_in_flight |=> kvf_k_rready);
   a_v_rready :
-  assert property (!kvf_v_rready |-> u_vport.wq_free <= 3'(u_vport.in_valid_q));
+  assert property (rst_n && v_wq_free > v_in_flight |=> kvf_v_rready);
+  a_k_room :
+  assert property (k_wq_free >= k_in_flight);
+  a_v_room :
+  assert property (v_wq_free >= v_in_flight);
+
+  // RREADY AND THE AR SLICE IN RESET
+  logic reset_held_q;  // set once the reset has acted
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_held_q <= 1'b1;
+    else reset_held_q <= 1'b0;
+  end
+
+  a_k_reset_idle :
+  assert property (disable iff (1'b0) reset_held_q && !rst_n
+      |-> !kvf_k_rready && !u_kport.cap_valid_q && !kvf_k_arvalid && !u_kport.skid_valid_q);
+  a_v_reset_idle :
+  assert property (disable iff (1'b0) reset_held_q && !rst_n
+      |-> !kvf_v_rready && !u_vport.cap_valid_q && !kvf_v_arvalid && !u_vport.skid_valid_q);
+
+  // A BURST IN THE SKID REGISTER WAITS BEHIND THE ONE PRESENTED
+  a_k_skid :
+  assert property (u_kport.skid_valid_q |-> kvf_k_arvalid);
+  a_v_skid :
+  assert property (u_vport.skid_valid_q |-> kvf_v_arvalid);
 
   // REORDER BUFFER OWNERSHIP
   a_k_park :

@@ -18,13 +18,16 @@ module hh_kvf_ids_chk (
 
   // IDS HELD ON THE BUS
   logic [31:0] held_q;
+  logic [5:0] held_count_q;  // one cycle late, as the port counts
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
+      held_count_q <= '0;
     end else begin
       if (rvalid && rready && rlast) held_q[rid] <= 1'b0;
       if (arvalid && arready) held_q[arid] <= 1'b1;
+      held_count_q <= 6'($countones(held_q));
     end
   end
 
@@ -33,7 +36,7 @@ module hh_kvf_ids_chk (
   a_id_taken_free :
   assert property (arvalid && arready |-> !held_q[arid]);
   a_outst_held :
-  assert property (outst == 6'($countones(held_q)));
+  assert property (outst == held_count_q);
 
   // The interconnect may answer held IDs only.
   a_r_held :

@@ -25,8 +25,9 @@ module hh_kvf_slot_chk (
   end
 
   // PORT EVENTS
-  // Index 0 is the K port, 1 the V port. A beat arrives in its slot when it
-  // is written or skipped, and leaves it when the gate or the V line clears it.
+  // Index 0 is the K port, 1 the V port. A beat is looked up in the ID table a
+  // cycle after the bus took it. It arrives in its slot when it is written or
+  // skipped, and leaves it when the gate or the V line clears it.
   logic [1:0] r_take;
   logic [8:0] r_addr[2];
   logic [4:0] r_id[2];
@@ -44,12 +45,12 @@ module hh_kvf_slot_chk (
   logic [BEATS-1:0] resident[2];
 
   always_comb begin
-    r_take[0] = hh_kvf.kg_rvalid && hh_kvf.kvf_k_rready;
-    r_take[1] = hh_kvf.vg_rvalid && hh_kvf.kvf_v_rready;
+    r_take[0] = hh_kvf.u_kport.cap_valid_q;
+    r_take[1] = hh_kvf.u_vport.cap_valid_q;
     r_addr[0] = hh_kvf.u_kport.r_addr;
     r_addr[1] = hh_kvf.u_vport.r_addr;
-    r_id[0] = hh_kvf.kg_rid;
-    r_id[1] = hh_kvf.vg_rid;
+    r_id[0] = hh_kvf.u_kport.cap_id_q;
+    r_id[1] = hh_kvf.u_vport.cap_id_q;
     wr[0] = hh_kvf.u_kport.wr_valid;
     wr[1] = hh_kvf.u_vport.wr_valid;
     wr_addr[0] = hh_kvf.u_kport.wr_addr;

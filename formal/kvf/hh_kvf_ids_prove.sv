@@ -30,9 +30,17 @@ module hh_kvf_ids_prove (
   wire [1:0] err_tag;
   wire [23:0] outst_tag;
   wire [5:0] outst;
+  wire ar_taken;
+  wire [4:0] ar_taken_id;
+  wire r_taken;
+  wire [4:0] r_taken_id;
 
   // Each beat carries the slot that the ID table names for it on arrival,
-  // so that the store can be checked against it.
+  // counting a beat of its ID still in the capture register, so that the
+  // lookup a cycle later and the store can be checked against it.
+  wire [8:0] arrival_slot = dut.id_base_q[rid] + {4'd0, dut.id_count_q[rid]}
+      + {8'd0, dut.cap_valid_q && (dut.cap_id_q == rid)};
+
   hh_kvf_port dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -49,9 +57,13 @@ module hh_kvf_ids_prove (
       .rvalid     (rvalid),
       .rready     (rready),
       .rid        (rid),
-      .rdata      ({1015'd0, dut.r_addr}),
+      .rdata      ({1015'd0, arrival_slot}),
       .rresp      (rresp),
       .rlast      (rlast),
+      .ar_taken   (ar_taken),
+      .ar_taken_id(ar_taken_id),
+      .r_taken    (r_taken),
+      .r_taken_id (r_taken_id),
       .rd_en      (rd_en),
       .rd_addr    (rd_addr),
       .rd_clear   (rd_clear),
@@ -65,9 +77,11 @@ module hh_kvf_ids_prove (
 
   // IDS HELD ON THE BUS
   // An ID is held from its AR handshake until the beat with RLAST is taken.
+  // The port counts them one cycle late.
   reg started_q;
   reg [KV_IDS-1:0] held_q;
   reg [5:0] held_count_q;  // AR handshakes less RLAST beats
+  reg [5:0] held_count_d1_q;
 
   wire ar_take = arvalid && arready;
   wire r_take = rvalid && rready;
@@ -77,10 +91,12 @@ module hh_kvf_ids_prove (
   always @(posedge clk) begin
     started_q <= 1'b1;
     if (!rst_n) begin
-      held_q       <= {KV_IDS{1'b0}};
-      held_count_q <= 6'd0;
+      held_q          <= {KV_IDS{1'b0}};
+      held_count_q    <= 6'd0;
+      held_count_d1_q <= 6'd0;
     end else begin
       held_count_q <= held_count_q + (ar_take ? 6'd1 : 6'd0) - ((r_take && rlast) ? 6'd1 : 6'd0);
+      held_count_d1_q <= held_count_q;
       if (r_take && rlast) held_q[rid] <= 1'b0;
       if (ar_take) held_q[arid] <= 1'b1;
     end
@@ -109,7 +125,7 @@ module hh_kvf_ids_prove (
 `endif
 `ifdef PROVE_COUNT
       // the outstanding count is the number of bursts open on the bus
-      assert (outst == held_count_q);
+      assert (outst == held_count_d1_q);
 `endif
     end
   end

@@ -309,6 +309,10 @@ module hh_kvf #(
   wire k_err_valid;
   wire [TAG_W-1:0] k_err_tag;
   wire [NUM_TAGS*OUTST_W-1:0] k_outst_tag;
+  wire k_ar_taken;
+  wire [KV_ID_W-1:0] k_ar_taken_id;
+  wire k_r_taken;
+  wire [KV_ID_W-1:0] k_r_taken_id;
 
   wire v_rd_en;
   wire [ROB_ADDR_W-1:0] v_rd_addr;
@@ -318,6 +322,10 @@ module hh_kvf #(
   wire v_err_valid;
   wire [TAG_W-1:0] v_err_tag;
   wire [NUM_TAGS*OUTST_W-1:0] v_outst_tag;
+  wire v_ar_taken;
+  wire [KV_ID_W-1:0] v_ar_taken_id;
+  wire v_r_taken;
+  wire [KV_ID_W-1:0] v_r_taken_id;
 
   hh_kvf_port u_kport (
       .clk        (clk),
@@ -338,6 +346,10 @@ module hh_kvf #(
       .rdata      (kg_rdata),
       .rresp      (kg_rresp),
       .rlast      (kg_rlast),
+      .ar_taken   (k_ar_taken),
+      .ar_taken_id(k_ar_taken_id),
+      .r_taken    (k_r_taken),
+      .r_taken_id (k_r_taken_id),
       .rd_en      (k_rd_en),
       .rd_addr    (k_rd_addr),
       .rd_clear   (k_rd_clear),
@@ -368,6 +380,10 @@ module hh_kvf #(
       .rdata      (vg_rdata),
       .rresp      (vg_rresp),
       .rlast      (vg_rlast),
+      .ar_taken   (v_ar_taken),
+      .ar_taken_id(v_ar_taken_id),
+      .r_taken    (v_r_taken),
+      .r_taken_id (v_r_taken_id),
       .rd_en      (v_rd_en),
       .rd_addr    (v_rd_addr),
       .rd_clear   (v_rd_clear),
@@ -557,7 +573,8 @@ module hh_kvf #(
   // EARLY FREE
   // A span of 16 slots whose K and V beats are all in is handed back up to 64 slots
   // before the gate reads it. A beat for a slot whose previous beat is still unread
-  // waits in the write queue.
+  // waits in the write queue. The latency samples take both handshakes from the
+  // ports' registers, each one cycle late, so that they measure the bus latency.
   wire start_push = item_push && (item_in[KIND_W-1:0] == KIND_START);
   wire start_pop = item_pop && (item[KIND_W-1:0] == KIND_START);
 
@@ -570,14 +587,14 @@ module hh_kvf #(
       .start_push(start_push),
       .start_pop (start_pop),
       .start_slot(item_in[ITEM_ROB_LSB+:ROB_ADDR_W]),
-      .k_ar_take (kvf_k_arvalid && kg_arready),
-      .k_ar_id   (kvf_k_arid),
-      .k_r_take  (kg_rvalid && kvf_k_rready),
-      .k_r_id    (kg_rid),
-      .v_ar_take (kvf_v_arvalid && vg_arready),
-      .v_ar_id   (kvf_v_arid),
-      .v_r_take  (vg_rvalid && kvf_v_rready),
-      .v_r_id    (vg_rid),
+      .k_ar_take (k_ar_taken),
+      .k_ar_id   (k_ar_taken_id),
+      .k_r_take  (k_r_taken),
+      .k_r_id    (k_r_taken_id),
+      .v_ar_take (v_ar_taken),
+      .v_ar_id   (v_ar_taken_id),
+      .v_r_take  (v_r_taken),
+      .v_r_id    (v_r_taken_id),
       .rob_free  (rob_free)
   );
 

@@ -18,6 +18,10 @@ module hh_kvf_port (
     rdata,
     rresp,
     rlast,
+    ar_taken,
+    ar_taken_id,
+    r_taken,
+    r_taken_id,
     rd_en,
     rd_addr,
     rd_clear,
@@ -70,6 +74,12 @@ module hh_kvf_port (
   input [1:0] rresp;
   input rlast;
 
+  // HANDSHAKES FOR THE LATENCY SAMPLES, ONE CYCLE LATE
+  output ar_taken;
+  output [KV_ID_W-1:0] ar_taken_id;
+  output r_taken;
+  output [KV_ID_W-1:0] r_taken_id;
+
   // CONSUMER READ
   input rd_en;
   input [ROB_ADDR_W-1:0] rd_addr;
@@ -84,8 +94,10 @@ module hh_kvf_port (
   output [OUTST_W-1:0] outst;
 
   localparam WQ_DEPTH = 4;
-  localparam WQ_IDX_W = 2;
-  localparam WQ_CNT_W = 3;
+  localparam WQ_IDX_W = $clog2(WQ_DEPTH);
+  localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam [WQ_IDX_W:0] WQ_WRAP = WQ_DEPTH;
+  localparam [WQ_IDX_W:0] WQ_LAST = WQ_WRAP - 1'b1;
 
   genvar gi;
   integer i;
@@ -119,11 +131,20 @@ module hh_kvf_port (
   reg [ROB_ADDR_W-1:0] id_base_q[0:KV_IDS-1];
   reg [BLEN_W-1:0] id_count_q[0:KV_IDS-1];
 
-  // AR REGISTER
+  // AR SLICE
+  // The output register is refilled from the skid register first. ARREADY enables
+  // only these two registers, and a burst is issued whenever the skid register is
+  // empty.
   reg ar_valid_q;
   reg [ADDR_W-1:0] ar_addr_q;
   reg [KV_ID_W-1:0] ar_id_q;
   reg [AXI_LEN_W-1:0] ar_len_q;
+  reg skid_valid_q;
+  reg [ADDR_W-1:0] skid_addr_q;
+  reg [KV_ID_W-1:0] skid_id_q;
+  reg [AXI_LEN_W-1:0] skid_len_q;
+  reg ar_taken_q;
+  reg [KV_ID_W-1:0] ar_taken_id_q;
 
   // SKIP WALK
   // Bursts of an aborted job are not issued, but their beats are marked resident one
@@ -132,36 +153,55 @@ module hh_kvf_port (
   reg [ROB_ADDR_W-1:0] skip_addr_q;
   reg [BLEN_W-1:0] skip_left_q;
 
-  wire ar_free = !ar_valid_q || arready;
+  wire ar_load = !ar_valid_q || arready;
   wire skip_step = skip_active_q && !resident_q[skip_addr_q];
   wire head_aborted = abort_vec[burst_tag];
-  wire issue = burst_valid && !skip_active_q && ar_free && id_any && !head_aborted;
+  wire issue = burst_valid && !skip_active_q && !skid_valid_q && id_any && !head_aborted;
   wire skip_start = burst_valid && !skip_active_q && head_aborted;
-  wire ar_done = ar_valid_q && arready;
+  wire [ADDR_W-1:0] issue_addr = pool_base + burst_offset;
+  wire [AXI_LEN_W-1:0] issue_len = {{(AXI_LEN_W - BLEN_W) {1'b0}}, burst_len};
 
-  assign burst_pop = issue || skip_start;
-  assign arvalid   = ar_valid_q;
-  assign araddr    = ar_addr_q;
-  assign arid      = ar_id_q;
-  assign arlen     = ar_len_q;
+  assign burst_pop   = issue || skip_start;
+  assign arvalid     = ar_valid_q;
+  assign araddr      = ar_addr_q;
+  assign arid        = ar_id_q;
+  assign arlen       = ar_len_q;
+  assign ar_taken    = ar_taken_q;
+  assign ar_taken_id = ar_taken_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_id_q    <= {KV_ID_W{1'b0}};
-    end else if (issue) begin
-      ar_valid_q <= 1'b1;
-      ar_id_q    <= id_pick;
-    end else if (ar_done) begin
-      ar_valid_q <= 1'b0;
+      ar_valid_q    <= 1'b0;
+      ar_id_q       <= {KV_ID_W{1'b0}};
+      skid_valid_q  <= 1'b0;
+      skid_id_q     <= {KV_ID_W{1'b0}};
+      ar_taken_q    <= 1'b0;
+      ar_taken_id_q <= {KV_ID_W{1'b0}};
+    end else begin
+      if (ar_load) begin
+        ar_valid_q   <= skid_valid_q || issue;
+        ar_id_q      <= skid_valid_q ? skid_id_q : id_pick;
+        skid_valid_q <= 1'b0;
+      end else if (issue) begin
+        skid_valid_q <= 1'b1;
+      end
+      if (!skid_valid_q) begin
+        skid_id_q <= id_pick;
+      end
+      ar_taken_q    <= ar_valid_q && arready;
+      ar_taken_id_q <= ar_id_q;
     end
   end
 
-  // Qualified by ar_valid_q
+  // Qualified by ar_valid_q and skid_valid_q
   always @(posedge clk) begin
-    if (issue) begin
-      ar_addr_q <= pool_base + burst_offset;
-      ar_len_q  <= {{(AXI_LEN_W - BLEN_W) {1'b0}}, burst_len};
+    if (ar_load) begin
+      ar_addr_q <= skid_valid_q ? skid_addr_q : issue_addr;
+      ar_len_q  <= skid_valid_q ? skid_len_q : issue_len;
+    end
+    if (!skid_valid_q) begin
+      skid_addr_q <= issue_addr;
+      skid_len_q  <= issue_len;
     end
   end
 
@@ -183,14 +223,44 @@ module hh_kvf_port (
     end
   end
 
+  // R CAPTURE
+  // The R channel goes straight into registers. The data fields load on every cycle
+  // so that no enable logic sits behind the data pins.
+  reg rready_q;
+  reg cap_valid_q;
+  reg [KV_ID_W-1:0] cap_id_q;
+  reg [KV_DATA_W-1:0] cap_data_q;
+  reg [1:0] cap_resp_q;
+  reg cap_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_valid_q <= 1'b0;
+    end else begin
+      cap_valid_q <= rvalid && rready_q;
+    end
+  end
+
+  // Qualified by cap_valid_q
+  always @(posedge clk) begin
+    cap_id_q   <= rid;
+    cap_data_q <= rdata;
+    cap_resp_q <= rresp;
+    cap_last_q <= rlast;
+  end
+
+  assign rready     = rready_q;
+  assign r_taken    = cap_valid_q;
+  assign r_taken_id = cap_id_q;
+
   // RETURNS
-  // The ID table is read straight from the port so that a beat needs one register
-  // before its bank. Error beats and beats of aborted jobs are written like any
-  // other, and the gate drops their keys.
-  wire r_take = rvalid && rready;
-  wire [TAG_W-1:0] r_tag = id_tag_q[rid];
-  wire [ROB_ADDR_W-1:0] r_addr = id_base_q[rid] + {{(ROB_ADDR_W - BLEN_W) {1'b0}}, id_count_q[rid]};
-  wire r_error = (rresp == AXI_RESP_SLVERR) || (rresp == AXI_RESP_DECERR);
+  // Error beats and beats of aborted jobs are written like any other, and the gate
+  // drops their keys.
+  wire [TAG_W-1:0] r_tag = id_tag_q[cap_id_q];
+  wire [ROB_ADDR_W-1:0] r_addr = id_base_q[cap_id_q]
+      + {{(ROB_ADDR_W - BLEN_W) {1'b0}}, id_count_q[cap_id_q]};
+  wire r_error = (cap_resp_q == AXI_RESP_SLVERR) || (cap_resp_q == AXI_RESP_DECERR);
+  wire r_done = cap_valid_q && cap_last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,25 +277,25 @@ module hh_kvf_port (
         id_base_q[id_pick]  <= burst_rob;
         id_count_q[id_pick] <= {BLEN_W{1'b0}};
       end
-      if (r_take) begin
-        id_count_q[rid] <= id_count_q[rid] + 1'b1;
-        if (rlast) begin
-          id_free_q[rid] <= 1'b1;
+      if (cap_valid_q) begin
+        id_count_q[cap_id_q] <= id_count_q[cap_id_q] + 1'b1;
+        if (cap_last_q) begin
+          id_free_q[cap_id_q] <= 1'b1;
         end
       end
     end
   end
 
   // Errors are reported per beat, and the top keeps only the first of a job.
-  assign err_valid = r_take && r_error;
+  assign err_valid = cap_valid_q && r_error;
   assign err_tag   = r_tag;
 
   // OUTSTANDING BURSTS
   // Per-tag counts start at issue rather than at the AR handshake, so that a job end
-  // also waits for a request still being presented.
+  // also waits for a request still being presented. The total follows the bus one
+  // cycle late.
   reg [OUTST_W-1:0] outst_tag_q[0:NUM_TAGS-1];
   reg [OUTST_W-1:0] outst_q;
-  wire r_done = r_take && rlast;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,7 +305,7 @@ module hh_kvf_port (
       end
     end else begin
       case ({
-        ar_done, r_done
+        ar_taken_q, r_done
       })
         2'b10:   outst_q <= outst_q + 1'b1;
         2'b01:   outst_q <= outst_q - 1'b1;
@@ -261,6 +331,7 @@ module hh_kvf_port (
   endgenerate
 
   // INCOMING BEAT REGISTER
+  // The slot that the ID table names is registered before the bank.
   reg in_valid_q;
   reg [ROB_ADDR_W-1:0] in_addr_q;
   reg [KV_DATA_W-1:0] in_data_q;
@@ -270,15 +341,14 @@ module hh_kvf_port (
       in_valid_q <= 1'b0;
       in_addr_q  <= {ROB_ADDR_W{1'b0}};
     end else begin
-      in_valid_q <= r_take;
+      in_valid_q <= cap_valid_q;
       in_addr_q  <= r_addr;
     end
   end
 
+  // Qualified by in_valid_q
   always @(posedge clk) begin
-    if (r_take) begin
-      in_data_q <= rdata;
-    end
+    in_data_q <= cap_data_q;
   end
 
   // WRITE QUEUE
@@ -295,6 +365,7 @@ module hh_kvf_port (
 
   reg wr_from_queue;
   reg [WQ_IDX_W-1:0] wr_slot;
+  reg [WQ_IDX_W:0] slot_sum;
   reg [WQ_IDX_W-1:0] slot_scan;
   reg wr_valid;
   reg [ROB_ADDR_W-1:0] wr_addr;
@@ -306,7 +377,9 @@ module hh_kvf_port (
     wr_from_queue = 1'b0;
     wr_slot = {WQ_IDX_W{1'b0}};
     for (i = WQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      slot_scan = wq_start_q + i[WQ_IDX_W-1:0];
+      slot_sum = {1'b0, wq_start_q} + i[WQ_IDX_W:0];
+      slot_sum = (slot_sum >= WQ_WRAP) ? slot_sum - WQ_WRAP : slot_sum;
+      slot_scan = slot_sum[WQ_IDX_W-1:0];
       if (wq_valid_q[slot_scan] && !(rd_en && (wq_addr_q[slot_scan][BANK_W-1:0] == rd_bank))
           && !resident_q[wq_addr_q[slot_scan]]) begin
         wr_from_queue = 1'b1;
@@ -354,8 +427,20 @@ module hh_kvf_port (
     end
   end
 
-  // A beat accepted now may have to park behind the one in the input register.
-  assign rready = (wq_free > {{(WQ_CNT_W - 1) {1'b0}}, in_valid_q});
+  // RREADY
+  // RREADY is decided a cycle ahead, and a beat is counted as taken whenever RREADY
+  // is high. It stays high only while the free entries cover the beats in the
+  // input and capture registers, the one that may be taken now and one more.
+  wire [WQ_CNT_W-1:0] wq_claims = {{(WQ_CNT_W - 1) {1'b0}}, in_valid_q}
+      + {{(WQ_CNT_W - 1) {1'b0}}, cap_valid_q} + {{(WQ_CNT_W - 1) {1'b0}}, rready_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= (wq_free > wq_claims);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,7 +450,7 @@ module hh_kvf_port (
         wq_addr_q[i] <= {ROB_ADDR_W{1'b0}};
       end
     end else begin
-      wq_start_q <= wq_start_q + 1'b1;
+      wq_start_q <= ({1'b0, wq_start_q} == WQ_LAST) ? {WQ_IDX_W{1'b0}} : wq_start_q + 1'b1;
       if (wr_from_queue) begin
         wq_valid_q[wr_slot] <= 1'b0;
       end
@@ -376,6 +461,7 @@ module hh_kvf_port (
     end
   end
 
+  // Qualified by wq_valid_q
   always @(posedge clk) begin
     if (park && park_found) begin
       wq_data_q[park_slot] <= in_data_q;
