@@ -196,15 +196,44 @@ Reorder buffers
 Each K and V port keeps 512 beats (64 KB) in eight banks of four
 ``fakeram7_64x256`` macros, one bank per beat address modulo eight. A burst
 reserves its beats before its AR, and a read and a write that meet on one bank
-give way to the read, with the write held in a small queue. RREADY drops only
-when that queue is full. ``hh_kvf`` paces its bursts at one beat per cycle on
-average (a 64-beat allowance), because a whole buffer issued at once only
-queues the returns in the memory and delays the oldest burst, which the gate
-waits for. It also hands a slot back to the planner as soon as its K beat is
-read, and a span of 16 slots up to 64 slots early once every beat of the span
-is resident, as the K/V read protocol note describes (Decisions it forced). A
-beat that returns into a slot that still holds unread data waits in the write
-queue.
+give way to the read, with the write held in a small queue. ``hh_kvf`` paces
+its bursts at one beat per cycle on average (a 64-beat allowance), because a
+whole buffer issued at once only queues the returns in the memory and delays
+the oldest burst, which the gate waits for. It also hands a slot back to the
+planner as soon as its K beat is read, and a span of 16 slots up to 64 slots
+early once every beat of the span is resident, as the K/V read protocol note
+describes (Decisions it forced). A beat that returns into a slot that still
+holds unread data waits in the write queue.
+
+Every input of the K and V ports is registered before it reaches any logic,
+and every output is driven from a register. A returning beat passes three
+stages:
+
+======= ===============================================================
+stage   action
+======= ===============================================================
+capture RVALID (qualified by RREADY), RID, RDATA, RRESP and RLAST are
+        registered as they arrive
+lookup  the ID table names the beat's slot and tag, counts the beat,
+        reports an error response and frees the ID on RLAST
+write   the beat is written to its bank, or parked in the write queue
+======= ===============================================================
+
+The write queue holds six beats. RREADY is a register, set for the next cycle
+only while the free queue entries exceed the beats in the capture and lookup
+stages plus one for a beat taken in the current cycle, which is assumed
+whenever RREADY is high. Every beat that is taken therefore finds an entry if
+it has to park, and RREADY drops only while the queue is nearly full.
+
+The AR channel has an output register and a skid register behind it. A burst
+is issued from the burst queue whenever the skid register is empty, and it
+goes to the output register when that is free or being accepted, otherwise to
+the skid register. ARREADY only enables these two registers. A burst's ID and
+per-tag count are taken at issue. The total counts ``kvf_outst_k`` and
+``kvf_outst_v`` follow the AR handshakes and the last beats one cycle late.
+The latency samples of the early hand-back take both the AR handshake and the
+returning beat from the port's registers, each one cycle late, so they measure
+the latency of the bus.
 
 Per-token scales have two rings of their own, K and V, of 128 beats each in
 two ``fakeram7_64x256`` macros. A beat holds the FP32 scales of eight tokens.

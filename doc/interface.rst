@@ -55,7 +55,8 @@ M      0 descriptors and completions,         any number per ID, in order per
 ====== ====================================== =================================
 
 The engine keeps RREADY high on the K and V ports except while its reorder
-buffer's write queue is full. It keeps RREADY and BREADY high on the M port.
+buffer's write queue is nearly full. It keeps RREADY and BREADY high on the M
+port.
 
 Clock and reset
 ---------------

@@ -82,17 +82,17 @@ Decisions it forced
 Slot reuse
 ----------
 
-In ``hh_kvf`` the planner reserves a slot again as soon as its K beat has
-been read, although the V beat of the slot is read ``V_DELAY`` cycles later.
-It may also take back a span of 16 slots up to 64 slots ahead of the gate,
-once every K and V beat of the span is resident. The hand-back is used only
-inside the gate's current pass and only while the last sampled latency of
-both ports is at least 128 cycles, because a faster memory would otherwise find
-RREADY low. A beat that returns into a slot whose previous beat is still
-unread waits in the port's write queue, and RREADY drops while that queue is
-full. A pass with per-token scales uses the hand-back too. Its gate may wait
-for a scale beat while the write queue is full, but the scales return on the
-M port, whose RREADY never drops, so the wait always ends.
+In ``hh_kvf`` the planner reserves a slot again as soon as its K beat has been
+read, although the V beat of the slot is read ``V_DELAY`` cycles later. It may
+also take back a span of 16 slots up to 64 slots ahead of the gate, once every
+K and V beat of the span is resident. The hand-back is used only inside the
+gate's current pass and only while the last sampled latency of both ports is
+at least 128 cycles, because a faster memory would otherwise find RREADY low.
+A beat that returns into a slot whose previous beat is still unread waits in
+the port's write queue, and RREADY drops while that queue is nearly full. A
+pass with per-token scales uses the hand-back too. Its gate may wait for a
+scale beat while the write queue is full, but the scales return on the M port,
+whose RREADY never drops, so the wait always ends.
 
 ``model/kvf_rob.m`` follows this with both ports:
 
@@ -136,8 +136,8 @@ What it leaves out
 - Pass boundaries, per-token scales and the latency samples. The model hands
   a span back whenever the RTL could, which includes every case that the
   pass and latency conditions allow.
-- Cycle timing, the banks and the input register of each port. The model
-  counts the V line's lag in K reads instead of cycles.
+- Cycle timing, the banks and the capture and lookup stages of each port. The
+  model counts the V line's lag in K reads instead of cycles.
 
 Decisions it forced
 ^^^^^^^^^^^^^^^^^^^

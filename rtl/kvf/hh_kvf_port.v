@@ -93,7 +93,7 @@ module hh_kvf_port (
   output [NUM_TAGS*OUTST_W-1:0] outst_tag;
   output [OUTST_W-1:0] outst;
 
-  localparam WQ_DEPTH = 4;
+  localparam WQ_DEPTH = 6;
   localparam WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam [WQ_IDX_W:0] WQ_WRAP = WQ_DEPTH;
@@ -357,7 +357,7 @@ module hh_kvf_port (
   // Slots are served from a rotating start to avoid starvation.
   reg [WQ_DEPTH-1:0] wq_valid_q;
   reg [ROB_ADDR_W-1:0] wq_addr_q[0:WQ_DEPTH-1];
-  reg [KV_DATA_W-1:0] wq_data_q[0:WQ_DEPTH-1];
+  reg [WQ_DEPTH*KV_DATA_W-1:0] wq_data_q;  // a vector, so that it is kept in flops
   reg [WQ_IDX_W-1:0] wq_start_q;
   reg [WQ_CNT_W-1:0] wq_free;
 
@@ -398,7 +398,7 @@ module hh_kvf_port (
     if (wr_from_queue) begin
       wr_valid = 1'b1;
       wr_addr  = wq_addr_q[wr_slot];
-      wr_data  = wq_data_q[wr_slot];
+      wr_data  = wq_data_q[wr_slot*KV_DATA_W+:KV_DATA_W];
       park     = in_valid_q;
     end else if (in_valid_q && !in_blocked) begin
       wr_valid = 1'b1;
@@ -464,7 +464,7 @@ module hh_kvf_port (
   // Qualified by wq_valid_q
   always @(posedge clk) begin
     if (park && park_found) begin
-      wq_data_q[park_slot] <= in_data_q;
+      wq_data_q[park_slot*KV_DATA_W+:KV_DATA_W] <= in_data_q;
     end
   end
 
