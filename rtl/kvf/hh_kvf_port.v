@@ -372,6 +372,7 @@ module hh_kvf_port (
   reg [KV_DATA_W-1:0] wr_data;
   reg park;
   reg [WQ_IDX_W-1:0] park_slot;
+  reg [KV_DATA_W-1:0] wq_slot_data;
 
   always @(*) begin
     wr_from_queue = 1'b0;
@@ -388,6 +389,15 @@ module hh_kvf_port (
     end
   end
 
+  always @(*) begin
+    wq_slot_data = {KV_DATA_W{1'b0}};
+    for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+      if (wr_slot == i[WQ_IDX_W-1:0]) begin
+        wq_slot_data = wq_data_q[i*KV_DATA_W+:KV_DATA_W];
+      end
+    end
+  end
+
   wire in_blocked = (rd_en && (in_addr_q[BANK_W-1:0] == rd_bank)) || resident_q[in_addr_q];
 
   always @(*) begin
@@ -398,7 +408,7 @@ module hh_kvf_port (
     if (wr_from_queue) begin
       wr_valid = 1'b1;
       wr_addr  = wq_addr_q[wr_slot];
-      wr_data  = wq_data_q[wr_slot*KV_DATA_W+:KV_DATA_W];
+      wr_data  = wq_slot_data;
       park     = in_valid_q;
     end else if (in_valid_q && !in_blocked) begin
       wr_valid = 1'b1;
@@ -463,8 +473,10 @@ module hh_kvf_port (
 
   // Qualified by wq_valid_q
   always @(posedge clk) begin
-    if (park && park_found) begin
-      wq_data_q[park_slot*KV_DATA_W+:KV_DATA_W] <= in_data_q;
+    for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+      if (park && park_found && (park_slot == i[WQ_IDX_W-1:0])) begin
+        wq_data_q[i*KV_DATA_W+:KV_DATA_W] <= in_data_q;
+      end
     end
   end
 
