@@ -1,4 +1,4 @@
-// Simulation form of the hh_kvf_port ID proof: no read ID is held twice.
+// Simulation form of the hh_kvf_port ID and store proofs.
 module hh_kvf_ids_chk (
     input logic clk,
     input logic rst_n,
@@ -9,7 +9,16 @@ module hh_kvf_ids_chk (
     input logic rready,
     input logic [4:0] rid,
     input logic rlast,
-    input logic [5:0] outst
+    input logic [5:0] outst,
+    input logic [31:0] id_free_q,
+    input logic ar_valid_q,
+    input logic [4:0] ar_id_q,
+    input logic skid_valid_q,
+    input logic [4:0] skid_id_q,
+    input logic cap_valid_q,
+    input logic cap_last_q,
+    input logic [4:0] cap_id_q,
+    input logic [2:0] wq_start_q
 );
 
   default clocking cb @(posedge clk);
@@ -37,6 +46,26 @@ module hh_kvf_ids_chk (
   assert property (arvalid && arready |-> !held_q[arid]);
   a_outst_held :
   assert property (outst == held_count_q);
+
+  // INDUCTION INVARIANTS OF THE STORE PROOF
+  // An ID held on the bus, presented, waiting in the skid register or named by
+  // a beat in the capture register is never free.
+  a_held_taken :
+  assert property ((held_q & id_free_q) == '0);
+  a_ar_id_taken :
+  assert property (ar_valid_q |-> !id_free_q[ar_id_q] && !held_q[ar_id_q]);
+  a_skid_id_taken :
+  assert property (skid_valid_q |-> ar_valid_q && !id_free_q[skid_id_q] && !held_q[skid_id_q]
+      && skid_id_q != ar_id_q);
+  a_cap_last_id :
+  assert property (cap_valid_q && cap_last_q |-> !held_q[cap_id_q] && !id_free_q[cap_id_q]);
+  a_cap_open_id :
+  assert property (cap_valid_q && !cap_last_q |-> held_q[cap_id_q]);
+  a_cap_id_apart :
+  assert property (cap_valid_q |-> !(ar_valid_q && ar_id_q == cap_id_q)
+      && !(skid_valid_q && skid_id_q == cap_id_q));
+  a_wq_start :
+  assert property (wq_start_q < 3'd6);
 
   // The interconnect may answer held IDs only.
   a_r_held :

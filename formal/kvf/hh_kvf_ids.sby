@@ -5,9 +5,12 @@ store
 
 [options]
 mode prove
+store: depth 2
 
 [engines]
-abc pdr
+ids: abc pdr
+count: abc pdr
+store: smtbmc
 
 [script]
 ids: read_slang -DPROVE_IDS -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove

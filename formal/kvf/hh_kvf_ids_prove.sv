@@ -38,8 +38,8 @@ module hh_kvf_ids_prove (
   // Each beat carries the slot that the ID table names for it on arrival,
   // counting a beat of its ID still in the capture register, so that the
   // lookup a cycle later and the store can be checked against it.
-  wire [8:0] arrival_slot = dut.id_base_q[rid] + {4'd0, dut.id_count_q[rid]}
-      + {8'd0, dut.cap_valid_q && (dut.cap_id_q == rid)};
+  wire [4:0] arrival_count = dut.id_count_q[rid] + {4'd0, dut.cap_valid_q && (dut.cap_id_q == rid)};
+  wire [8:0] arrival_slot = dut.id_base_q[rid] + {4'd0, arrival_count};
 
   hh_kvf_port dut (
       .clk        (clk),
@@ -83,6 +83,8 @@ module hh_kvf_ids_prove (
   reg [5:0] held_count_q;  // AR handshakes less RLAST beats
   reg [5:0] held_count_d1_q;
 
+  integer i;
+
   wire ar_take = arvalid && arready;
   wire r_take = rvalid && rready;
 
@@ -102,6 +104,59 @@ module hh_kvf_ids_prove (
     end
   end
 
+`ifdef PROVE_STORE
+  // STORE CHECKS
+  reg store_ok;
+
+  always @(*) begin
+    store_ok = 1'b1;
+    // the lookup names the slot that the table named on arrival, and a beat
+    // keeps its slot through the input register and the write queue
+    if (dut.cap_valid_q && (dut.cap_data_q[8:0] != dut.r_addr)) store_ok = 1'b0;
+    if (dut.in_valid_q && (dut.in_data_q[8:0] != dut.in_addr_q)) store_ok = 1'b0;
+    for (i = 0; i < 6; i = i + 1) begin
+      if (dut.wq_valid_q[i] && (dut.wq_data_q[i*1024+:9] != dut.wq_addr_q[i])) store_ok = 1'b0;
+    end
+    // a beat is stored in its own slot, never over a resident beat, and a
+    // beat that cannot be stored at once always finds a queue entry
+    if (dut.wr_valid && (dut.wr_data[8:0] != dut.wr_addr)) store_ok = 1'b0;
+    if (dut.wr_valid && dut.resident_q[dut.wr_addr]) store_ok = 1'b0;
+    if (dut.skip_step && dut.resident_q[dut.skip_addr_q]) store_ok = 1'b0;
+    if (dut.park && !dut.park_found) store_ok = 1'b0;
+  end
+
+  // INDUCTION INVARIANTS
+  // An ID held on the bus, presented, waiting in the skid register or named by
+  // a beat in the capture register is never free, and the write queue has an
+  // entry for every beat that may still reach it and a start within its depth.
+  reg store_inv;
+  reg [3:0] wq_used;
+
+  always @(*) begin
+    store_inv = 1'b1;
+    for (i = 0; i < KV_IDS; i = i + 1) begin
+      if (held_q[i] && dut.id_free_q[i]) store_inv = 1'b0;
+    end
+    if (dut.ar_valid_q && (dut.id_free_q[dut.ar_id_q] || held_q[dut.ar_id_q])) store_inv = 1'b0;
+    if (dut.skid_valid_q && (!dut.ar_valid_q || dut.id_free_q[dut.skid_id_q]
+        || held_q[dut.skid_id_q] || (dut.skid_id_q == dut.ar_id_q)))
+      store_inv = 1'b0;
+    if (dut.cap_valid_q) begin
+      if (dut.cap_last_q && (held_q[dut.cap_id_q] || dut.id_free_q[dut.cap_id_q])) store_inv = 1'b0;
+      if (!dut.cap_last_q && !held_q[dut.cap_id_q]) store_inv = 1'b0;
+      if (dut.ar_valid_q && (dut.ar_id_q == dut.cap_id_q)) store_inv = 1'b0;
+      if (dut.skid_valid_q && (dut.skid_id_q == dut.cap_id_q)) store_inv = 1'b0;
+    end
+    if (dut.wq_start_q > 3'd5) store_inv = 1'b0;
+    wq_used = 4'd0;
+    for (i = 0; i < 6; i = i + 1) begin
+      wq_used = wq_used + {3'd0, dut.wq_valid_q[i]};
+    end
+    if (wq_used + {3'd0, dut.in_valid_q} + {3'd0, dut.cap_valid_q} + {3'd0, dut.rready_q} > 4'd6)
+      store_inv = 1'b0;
+  end
+`endif
+
   // PROPERTIES
   always @(posedge clk) begin
     assume (rst_n == started_q);
@@ -114,14 +169,8 @@ module hh_kvf_ids_prove (
       if (ar_take) assert (!held_q[arid]);
 `endif
 `ifdef PROVE_STORE
-      // a beat is stored in its own slot, never over a resident beat, and a
-      // beat that cannot be stored at once always finds a queue entry
-      if (dut.wr_valid) begin
-        assert (dut.wr_data[8:0] == dut.wr_addr);
-        assert (!dut.resident_q[dut.wr_addr]);
-      end
-      if (dut.skip_step) assert (!dut.resident_q[dut.skip_addr_q]);
-      if (dut.park) assert (dut.park_found);
+      assert (store_ok);
+      assert (store_inv);
 `endif
 `ifdef PROVE_COUNT
       // the outstanding count is the number of bursts open on the bus
