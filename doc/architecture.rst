@@ -206,22 +206,24 @@ describes (Decisions it forced). A beat that returns into a slot that still
 holds unread data waits in the write queue.
 
 Every input of the K and V ports is registered before it reaches any logic,
-and every output is driven from a register. A returning beat passes three
-stages:
+and every output is driven from a register. A returning beat takes three
+cycles to reach its bank:
 
-======= ===============================================================
-stage   action
-======= ===============================================================
-capture RVALID (qualified by RREADY), RID, RDATA, RRESP and RLAST are
-        registered as they arrive
-lookup  the ID table names the beat's slot and tag, counts the beat,
-        reports an error response and frees the ID on RLAST
-write   the beat is written to its bank, or parked in the write queue
-======= ===============================================================
+===== ================ ====================================================
+cycle beat held in     action
+===== ================ ====================================================
+1     the bus          RVALID (qualified by RREADY), RID, RDATA, RRESP and
+                       RLAST are loaded into the capture register
+2     capture register the ID table names the beat's slot and tag, counts
+                       the beat, reports an error response and frees the
+                       ID on RLAST
+3     input register   the beat is written to its bank, or parked in the
+                       write queue
+===== ================ ====================================================
 
 The write queue holds six beats. RREADY is a register, set for the next cycle
-only while the free queue entries exceed the beats in the capture and lookup
-stages plus one for a beat taken in the current cycle, which is assumed
+only while the free queue entries outnumber the beats in the capture and input
+registers plus one for a beat taken in the current cycle, which is assumed
 whenever RREADY is high. Every beat that is taken therefore finds an entry if
 it has to park, and RREADY drops only while the queue is nearly full.
 

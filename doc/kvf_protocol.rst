@@ -136,8 +136,8 @@ What it leaves out
 - Pass boundaries, per-token scales and the latency samples. The model hands
   a span back whenever the RTL could, which includes every case that the
   pass and latency conditions allow.
-- Cycle timing, the banks and the capture and lookup stages of each port. The
-  model counts the V line's lag in K reads instead of cycles.
+- Cycle timing, the banks and the capture and input registers of each port.
+  The model counts the V line's lag in K reads instead of cycles.
 
 Decisions it forced
 ^^^^^^^^^^^^^^^^^^^

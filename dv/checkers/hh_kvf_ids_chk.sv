@@ -27,7 +27,7 @@ module hh_kvf_ids_chk (
 
   // IDS HELD ON THE BUS
   logic [31:0] held_q;
-  logic [5:0] held_count_q;  // one cycle late, as the port counts
+  logic [ 5:0] held_count_q;  // one cycle late, as the port counts
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -96,8 +96,7 @@ module hh_kvf_port (
   localparam WQ_DEPTH = 6;
   localparam WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam [WQ_IDX_W:0] WQ_WRAP = WQ_DEPTH;
-  localparam [WQ_IDX_W:0] WQ_LAST = WQ_WRAP - 1'b1;
+  localparam [WQ_IDX_W-1:0] WQ_LAST = WQ_DEPTH - 1;
 
   genvar gi;
   integer i;
@@ -365,34 +364,46 @@ module hh_kvf_port (
 
   reg wr_from_queue;
   reg [WQ_IDX_W-1:0] wr_slot;
-  reg [WQ_IDX_W:0] slot_sum;
-  reg [WQ_IDX_W-1:0] slot_scan;
+  reg [WQ_DEPTH-1:0] wq_ready;
   reg wr_valid;
   reg [ROB_ADDR_W-1:0] wr_addr;
   reg [KV_DATA_W-1:0] wr_data;
   reg park;
   reg [WQ_IDX_W-1:0] park_slot;
+  reg [ROB_ADDR_W-1:0] wq_slot_addr;
   reg [KV_DATA_W-1:0] wq_slot_data;
 
+  always @(*) begin
+    for (i = 0; i < WQ_DEPTH; i = i + 1) begin
+      wq_ready[i] = wq_valid_q[i] && !(rd_en && (wq_addr_q[i][BANK_W-1:0] == rd_bank))
+          && !resident_q[wq_addr_q[i]];
+    end
+  end
+
+  // The entries from the start on take precedence over those below it.
   always @(*) begin
     wr_from_queue = 1'b0;
     wr_slot = {WQ_IDX_W{1'b0}};
     for (i = WQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      slot_sum = {1'b0, wq_start_q} + i[WQ_IDX_W:0];
-      slot_sum = (slot_sum >= WQ_WRAP) ? slot_sum - WQ_WRAP : slot_sum;
-      slot_scan = slot_sum[WQ_IDX_W-1:0];
-      if (wq_valid_q[slot_scan] && !(rd_en && (wq_addr_q[slot_scan][BANK_W-1:0] == rd_bank))
-          && !resident_q[wq_addr_q[slot_scan]]) begin
+      if (wq_ready[i] && (i[WQ_IDX_W-1:0] < wq_start_q)) begin
         wr_from_queue = 1'b1;
-        wr_slot = slot_scan;
+        wr_slot = i[WQ_IDX_W-1:0];
+      end
+    end
+    for (i = WQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (wq_ready[i] && (i[WQ_IDX_W-1:0] >= wq_start_q)) begin
+        wr_from_queue = 1'b1;
+        wr_slot = i[WQ_IDX_W-1:0];
       end
     end
   end
 
   always @(*) begin
+    wq_slot_addr = {ROB_ADDR_W{1'b0}};
     wq_slot_data = {KV_DATA_W{1'b0}};
     for (i = 0; i < WQ_DEPTH; i = i + 1) begin
       if (wr_slot == i[WQ_IDX_W-1:0]) begin
+        wq_slot_addr = wq_addr_q[i];
         wq_slot_data = wq_data_q[i*KV_DATA_W+:KV_DATA_W];
       end
     end
@@ -407,7 +418,7 @@ module hh_kvf_port (
     park     = 1'b0;
     if (wr_from_queue) begin
       wr_valid = 1'b1;
-      wr_addr  = wq_addr_q[wr_slot];
+      wr_addr  = wq_slot_addr;
       wr_data  = wq_slot_data;
       park     = in_valid_q;
     end else if (in_valid_q && !in_blocked) begin
@@ -460,7 +471,7 @@ module hh_kvf_port (
         wq_addr_q[i] <= {ROB_ADDR_W{1'b0}};
       end
     end else begin
-      wq_start_q <= ({1'b0, wq_start_q} == WQ_LAST) ? {WQ_IDX_W{1'b0}} : wq_start_q + 1'b1;
+      wq_start_q <= (wq_start_q == WQ_LAST) ? {WQ_IDX_W{1'b0}} : wq_start_q + 1'b1;
       if (wr_from_queue) begin
         wq_valid_q[wr_slot] <= 1'b0;
       end
