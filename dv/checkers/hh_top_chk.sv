@@ -360,6 +360,7 @@ module hh_top_chk (
   logic [31:0] cring_log2;
   logic [15:0] dring_head;
   logic [15:0] cring_cons;
+  logic [15:0] cring_cons_q;  // as the room check reads it, one cycle late
   logic [31:0] irq_enable;
   bit irq_enable_pending;  // an IRQ_ENABLE write is accepted but not yet answered
 
@@ -413,6 +414,14 @@ module hh_top_chk (
       end
       irq_enable_pending = (REG_IRQ_ENABLE inside {lite_addr, lite_b_addr});
     end
+  end
+
+  // A CONS write reaches the engine at least a cycle after its handshake, so the
+  // room check reads the shadow as it stood a cycle earlier. This also keeps the
+  // two blocks from racing on the same edge.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cring_cons_q <= '0;
+    else cring_cons_q <= cring_cons;
   end
 
   // INTERRUPT
@@ -510,7 +519,7 @@ module hh_top_chk (
         aw_is_cmpl.push_back(in_cring(axm_awaddr));
         aw_cmpl_addr.push_back(axm_awaddr);
         if (in_cring(axm_awaddr)) begin
-          used = cmpl_issued - cring_cons;
+          used = cmpl_issued - cring_cons_q;
           cmpl_issued++;
           a_cmpl_room :
           assert (used < (17'd1 << cring_log2))

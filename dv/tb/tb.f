@@ -19,3 +19,4 @@ dv/checkers/hh_mport_progress_chk.sv
 dv/checkers/hh_cmd_cmpl_prop_chk.sv
 dv/checkers/hh_kvf_ids_chk.sv
 dv/checkers/hh_fifo_prop_chk.sv
+dv/checkers/hh_skid_chk.sv
