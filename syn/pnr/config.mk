@@ -28,9 +28,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # REPAIR
-# Setup and hold are repaired once, after global routing, and not after the
-# clock tree as well, because a repair pass on this block takes tens of minutes.
-export SKIP_CTS_REPAIR_TIMING = 1
+export SKIP_CTS_REPAIR_TIMING ?= 0
+export HOLD_SLACK_MARGIN ?= 20
+export POST_DETAIL_ROUTE_TCL ?= $(PNR_HOME)route_hold.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)signoff.tcl
