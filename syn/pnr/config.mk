@@ -30,6 +30,9 @@ export PLACE_DENSITY ?= 0.60
 # REPAIR
 export SKIP_CTS_REPAIR_TIMING ?= 0
 export HOLD_SLACK_MARGIN ?= 20
+
+# The routed wires are faster than the estimate at BC, so hold is repaired
+# once more on them.
 export POST_DETAIL_ROUTE_TCL ?= $(PNR_HOME)route_hold.tcl
 
 # REPORTS

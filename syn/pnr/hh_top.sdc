@@ -3,15 +3,12 @@ set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # IO CLOCK
-# The port budgets are referenced to the clock as it reaches the registers, so
-# the virtual clock carries the tree's expected insertion delay as source
-# latency. The real clock gets the same figure as ideal latency until the tree
-# is built. 450 ps lies above the tree's latest arrival at BC (0.34 ns) and
-# near its earliest at WC (0.42 ns), so that the inputs need little hold
-# padding at either corner. The outputs take about 0.2 ns of it at BC.
+# clk_io models neighbours on this clock distribution, with one insertion delay at both corners.
 set clk_insertion 450
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks clk_io]
+
+# The real clock carries the same delay as ideal latency until its tree is built.
 set_clock_latency $clk_insertion [get_clocks clk]
 
 # Hold keeps 50 ps for the variation that the corners do not cover, because
