@@ -43,8 +43,8 @@ carries every row that is not yet covered.
        the read rate falls to about 67 %.
      - high
      - Eight banks by beat address, four macros each. Reads win, a write queue
-       takes the loser, RREADY drops only when the queue is full. V beats may
-       be staged early.
+       takes the loser, RREADY drops only while the queue is nearly full. V
+       beats may be staged early.
      - ``kvf_interleave``, ``kvf_reverse`` and ``kvf_collide`` (``hh_kvf``
        unit testbench), and the RREADY-low counts of the ``perf_*`` runs
      - passes, and the ``perf_*`` runs of ``make test`` report RREADY low on
