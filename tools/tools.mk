@@ -1,9 +1,11 @@
 # Commands of the team's tools. Every other file speaks of the simulator,
 # synthesis, the router and the equivalence checker, and takes them from here.
 
-# Simulator. The test runner replaces {seed} and {top} in SIM_RUN_ARGS.
+# Simulator. The test runner replaces {seed} and {top} in SIM_RUN_ARGS. Each
+# run builds and simulates on one thread, because the runner already fills the
+# cores with runs, and a second thread per run cost about 40 % more CPU time.
 SIM_CMD ?= poppy sim
-SIM_RUN_ARGS ?= --top {top} --seed {seed} -initreg random:{seed}
+SIM_RUN_ARGS ?= --top {top} --seed {seed} -initreg random:{seed} --threads 1 --build-threads 1
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net.
 # $(call ELAB_RUN,top,behavioural models of our own,file list)
