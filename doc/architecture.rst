@@ -206,8 +206,12 @@ describes (Decisions it forced). A beat that returns into a slot that still
 holds unread data waits in the write queue.
 
 Every input of the K and V ports is registered before it reaches any logic,
-and every output is driven from a register. A returning beat takes three
-cycles to reach its bank:
+and every output is driven from a register, except for the port-mode gate of
+``hh_rd_guard`` in front of each port. That gate masks ARVALID and RVALID
+until the port is live and holds RREADY high in the quiet interval, one or two
+gates after the mode registers of ``hh_cmd``. It stays outside the port's
+registers so that RREADY is high from the first cycle after leaving reset. A
+returning beat takes three cycles to reach its bank:
 
 ===== ================ ====================================================
 cycle beat held in     action
