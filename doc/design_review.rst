@@ -5,8 +5,9 @@ Before design work the plan was reviewed by reviewers who had no part in it
 and who had only the requirements and the plan (DR-1 to DR-11). A second
 review of the plan added R2-1 and R2-2. Our own architecture, interface and
 arithmetic notes change the plan in places, so they were reviewed the same way
-(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model, and
-F-2 while the ring registers were specified in full. Each
+(R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model,
+F-2 while the ring registers were specified in full, and F-3 and F-4 by the
+layout. Each
 row gives the failing case, its severity, the fix or the reason for none, and
 the test or run that covers it. The status column says whether that test
 exists and passes in the current tree; the known-issues list in the README
@@ -288,4 +289,39 @@ carries every row that is not yet covered.
        stays idle and the size can be written again.
      - ``ring_config`` (a descriptor submitted with CRING_SIZE 0, then the
        ring sized and the job completed)
+     - passes
+   * - F-3
+     - Layout at 1 x 32, with the port budgets referenced to the clock at the
+       registers. The inputs are padded for hold at WC, and an input that
+       then runs through logic misses setup: ``axk_rid`` through the K port's
+       ID table and slot add to ``in_addr_q`` missed by 23.2 ps at WC. The
+       audit of every port found the same pattern on RID, RVALID, RLAST and
+       ARREADY of K and V, the ready inputs of the M port and the address
+       decode of the register port, and outputs of the M, K, V and register
+       ports driven through logic.
+     - medium
+     - Every input of the K, V, M and register ports is loaded into a
+       register at the pin, and the K and V ID lookup, error report, counts
+       and ID release run a cycle later. Ready inputs load only the
+       registers of a two-entry slice, and outputs leave registers. RREADY of
+       K and V is a register, and their write queues hold six beats so that
+       the throughput floors still hold. The port-mode gate in front of the
+       K and V ports stays, one or two gates after the mode registers.
+     - ``make pnr`` (WC setup met by 2.3 ps, the worst path from
+       ``axk_arready`` into the AR slice), the ``perf_*`` runs of ``make
+       test``, and the port tests ``kv_stall``, ``kv_stall_errors``,
+       ``kv_stall_reset``, ``burst_edge_errors``, ``reset_ports``,
+       ``reset_ports_short``, ``reset_access`` and ``reg_overlap``
+     - passes
+   * - F-4
+     - Layout at 1 x 32. Hold was repaired once, after global routing, on
+       estimated wires. The routed wires are faster, and 878 ends missed hold
+       at BC by up to 47.9 ps, most of them outputs behind chains of hold
+       buffers. A larger hold margin ran the repair into its buffer limit.
+     - medium
+     - Hold is repaired after clock tree synthesis and after global routing
+       to 20 ps of slack, and a hook after detailed routing repairs it again
+       on the extracted wires to 5 ps and routes the changed nets.
+     - ``make pnr`` (BC hold met by 11.1 ps, WC hold by 68.4 ps, no router
+       violation)
      - passes

@@ -90,19 +90,19 @@ These run outside CI. The tools each step uses are listed in
 
 | item | target | measured | make target |
 | --- | --- | --- | --- |
-| decode, stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys, latency 200 to 400, reordering | 0.90 keys per cycle | 0.921 | `make test` (`perf_stream`, seed 30) |
-| decode, one job over 8 KV heads | 0.90 | 0.923 | `make test` (`perf_heads`, seed 15) |
-| decode, lone single-KV-head job | reported | 0.792 | `make test` (`perf_lone`, seed 29) |
-| decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.902 | `make test` (`perf_tok_stream`, seed 46) |
-| decode with per-token scales, one job over 8 KV heads | 0.90 | 0.919 | `make test` (`perf_tok_heads`, seed 47) |
-| decode with per-token scales, d = 256, FP8, 64-token pages, stream | 0.45 | 0.449 (known issue) | `make test` (`perf_tok_d256`, seed 48) |
-| decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.453 | `make test` (`perf_d256`, seed 50) |
+| decode, stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys, latency 200 to 400, reordering | 0.90 keys per cycle | 0.920 | `make test` (`perf_stream`, seed 30) |
+| decode, one job over 8 KV heads | 0.90 | 0.917 | `make test` (`perf_heads`, seed 15) |
+| decode, lone single-KV-head job | reported | 0.784 | `make test` (`perf_lone`, seed 29) |
+| decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.921 | `make test` (`perf_tok_stream`, seed 46) |
+| decode with per-token scales, one job over 8 KV heads | 0.90 | 0.911 | `make test` (`perf_tok_heads`, seed 47) |
+| decode with per-token scales, d = 256, FP8, 64-token pages, stream | 0.45 | 0.452 | `make test` (`perf_tok_d256`, seed 48) |
+| decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.4503 | `make test` (`perf_d256`, seed 50) |
 | decode, d = 128, BF16 cache, stream | 0.45 | 0.458 | `make test` (`perf_bf16`, seed 49) |
 | prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.860 | `make test` (`perf_prefill`, seed 39) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
-| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,269 | `make test` (`read_errors`, `out_of_pool`, `dr4_late_bt_error`) |
+| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,327 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`) |
 | line and branch coverage from a random initial state, and the 61 cover points | 90 % | 99.4 % lines, 98.6 % branches, 61 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 30 rows: 24 killed, 4 proved equivalent (M24 and M31 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
