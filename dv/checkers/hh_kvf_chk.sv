@@ -178,18 +178,18 @@ module hh_kvf_chk #(
   assert property (v_wq_free >= v_in_flight);
 
   // RREADY AND THE AR SLICE IN RESET
-  logic reset_held_q;  // set once the reset has acted
+  // The state before the first clock edge is not checked. A two-state simulator that
+  // starts from random values misses the reset of flops whose reset net already holds
+  // its active value, and they only take it at that edge.
+  logic powered = 1'b0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_held_q <= 1'b1;
-    else reset_held_q <= 1'b0;
-  end
+  always @(posedge clk) powered <= 1'b1;
 
   a_k_reset_idle :
-  assert property (disable iff (1'b0) reset_held_q && !rst_n
+  assert property (disable iff (1'b0) powered && !rst_n
       |-> !kvf_k_rready && !u_kport.cap_valid_q && !kvf_k_arvalid && !u_kport.skid_valid_q);
   a_v_reset_idle :
-  assert property (disable iff (1'b0) reset_held_q && !rst_n
+  assert property (disable iff (1'b0) powered && !rst_n
       |-> !kvf_v_rready && !u_vport.cap_valid_q && !kvf_v_arvalid && !u_vport.skid_valid_q);
 
   // A BURST IN THE SKID REGISTER WAITS BEHIND THE ONE PRESENTED
