@@ -205,7 +205,7 @@ ps of uncertainty where setup keeps 100 ps. Both are our decisions, and
 - In `kvf_latency_drop` only V beats return into slots whose earlier beat is
   still unread, never K beats. The START-wait assertion of the entry gate is
   rarely stressed in simulation. Its formal proof holds.
-- In the gate-level runs, 2,868 register bits that synthesis turned into
+- In the gate-level runs, 2,867 register bits that synthesis turned into
   constants start known rather than at X.
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
