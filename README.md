@@ -28,7 +28,8 @@ reference model Python.
 - Two 1024-bit AXI4 read managers for K and V pages (32 outstanding bursts
   each, out-of-order and interleaved returns, 64 KB reorder buffers in SRAM
   macros), a 256-bit AXI4 manager for everything else, an AXI4-Lite register
-  port and a level interrupt.
+  port and a level interrupt. Inputs are registered at the pins and outputs
+  leave registers.
 - Softmax by the FLASH-D sigmoid recurrence over four substreams per row,
   merged in place at the end of the row, with piecewise-linear sigmoid and
   log-sigmoid units, a second-order exponential tail and a drop threshold.
@@ -65,7 +66,7 @@ It runs these targets, each of which fails on any failure:
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | elaboration that refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test-model` | self-checks of the reference model |
-| `make test` | unit and top-level tests of `dv/tests/tests.txt` on fixed seeds, from a random initial state, with every checker bound |
+| `make test` | unit and top-level tests of `dv/tests/tests.txt` on every seed of the list, from a random initial state, with every checker bound (CI runs the first seed of each test) |
 | `make accuracy` | the model's FP32 result and BF16 output against float64 NumPy and onnxruntime, contexts to 16K |
 | `make coverage` | line, branch and cover-point coverage of a test subset from a random initial state (`dv/coverage/README.rst`) |
 | `make formal` | SymbiYosys proofs (`formal/README.rst`) |
@@ -82,9 +83,9 @@ These run outside CI. The tools each step uses are listed in
 | `make synth` | synthesis of the shipped 8 × 128 engine at the ASAP7 slow corner against `syn/hh_top.sdc`, with flat runs of `hh_out_row` and `hh_score`; fails on any missed clock |
 | `make synth-unit UNIT=<module>` | synthesis of one module against `syn/unit.sdc` |
 | `make gate` | the engine's synthesized netlist from X: reset check and one decode job, bit-exact (`dv/gate/README.rst`) |
-| `make pnr` | synthesis, layout and report check at reduced size, and the routed netlist's equivalence proofs against the synthesized netlist and the RTL (`syn/pnr/README.rst`) |
+| `make pnr` | synthesis, layout and report check at reduced size, and the proofs that the routed netlist equals its RTL: against the synthesized netlist, and that netlist against the RTL unit by unit (`syn/pnr/README.rst`) |
 | `make model` | the Murphi protocol models |
-| `make soak SOAK_SEEDS=101-140` | the seeded top-level tests of `dv/tests/soak.txt` on a range of new seeds, with the checks of `make test` |
+| `make soak SOAK_SEEDS=101-140` | the seeded tests of `dv/tests/soak.txt`, top-level and unit, on a range of new seeds, with the checks of `make test` |
 
 ## Measured results
 
@@ -110,23 +111,23 @@ These run outside CI. The tools each step uses are listed in
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
-seeds named. Other seeds land within about half a percent, which is also the
-margin of the stream figures over their floors.
+seeds named, which are the first seeds of their tests and so run in CI. Other
+seeds land within about half a percent.
 
 ### Synthesis, gate level and layout
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,083,136 cells (813,461 registers), area 933,599 µm², worst setup slack +5 ps | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,117,740 cells (819,860 registers), area 937,541 µm², worst setup slack +2 ps | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
 | `hh_score` flat, 3,000 ps | 783,341 cells, worst setup slack +2 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 72 SRAM macros): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | -23.2 ps (2 endpoints) / +379.5 ps (known issue) | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +14.1 ps / -47.9 ps (878 endpoints, known issue) | `make pnr` |
-| routed netlist against the synthesized netlist | equivalent | `make pnr-equiv-route` |
-| routed netlist against its RTL | no answer within 4,500 s (known issue) | `make pnr-equiv` |
+| layout at 1 × 32 (whole engine, 72 SRAM macros, 816,398 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +2.3 ps / +424.4 ps | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +68.4 ps / +11.1 ps | `make pnr` |
+| routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
+| synthesized netlist against the RTL: the nine units, the reset synchronizer and the top's own logic, each alone | equivalent, all eleven proofs | `make pnr` (`make pnr-equiv-units`) |
 
 The engine is too large to synthesize flat on our machine (a flat run went
 past 15 GB and was stopped by the kernel), so the engine run keeps
@@ -143,42 +144,44 @@ every reorder-buffer macro. Laying out units alone would need port budgets
 that the design does not define. The layout's port budgets are the same as
 those of synthesis, but they are referenced to the clock as it reaches the
 registers (a virtual clock with 450 ps of source latency), and hold keeps 50
-ps of uncertainty where setup keeps 100 ps. Both are our decisions, and
-`syn/pnr/README.rst` gives their reasons and the figures.
+ps of uncertainty where setup keeps 100 ps. Hold is repaired after clock tree
+synthesis, after global routing and, by a hook of ours, once more on the
+extracted wires after detailed routing. The layout's synthesis keeps the
+borders of the units, so that each unit's netlist is proved equal to its RTL
+alone, and the routed netlist is proved equal to that synthesized netlist.
+`syn/pnr/README.rst` gives the reasons and the figures.
 
 ## Known issues
 
-- Layout (`make pnr`) misses timing. On the shipped RTL, with the port
-  budgets referenced to the clock at the registers, 878 endpoints miss hold
-  at BC by up to 47.9 ps and two inputs padded for that hold miss setup at
-  WC by up to 23.2 ps. The hold repair runs after global routing, the routed
-  wires are faster than its estimate, and the flow has no repair after
-  detailed routing. The best run, with the same settings on the RTL before
-  the completion-ring gate (one term in `hh_cmd_fetch`), met setup at both
-  corners and missed hold at BC by 60.8 ps. The clock tree moved by about 60
-  ps between those two runs. Five runs have been made, two of them with the
-  earlier constraints, and a larger hold margin ran the repair out of
-  buffers (`syn/pnr/README.rst`).
-- The routed netlist is proved equal to the synthesized netlist, register by
-  register, but the proof against the RTL gives no answer on the whole engine
-  (exit 2 after 4,364 s and 8.4 GB on the first run's routed netlist, and
-  after 3,586 s on its synthesized netlist). A proof unit by unit needs a layout synthesis that keeps the unit
-  borders, which has not been set up.
-- `perf_tok_d256` (d = 256, FP8, per-token scales) lands at 0.449 against its
-  floor of 0.45 and is listed in `dv/tests/known_issues.txt`. The margins of
-  the other streams are thin: they sit near 90.5 % of one key per cycle, or
-  of one key every two cycles, against floors of 90 %, and seeds differ by
-  about half a percent. In the stream runs the port moves one beat per cycle,
-  and the memory model, which serves due bursts in random order, delays some
-  bursts past 500 cycles. About 1.7 % more is lost at each pass end, where
-  the gate waits for the output array to be released.
-- A lone single-KV-head decode lands at 0.79 keys per cycle and is reported,
+- The layout's margins are thin and its hold repair is heavy. WC setup is met
+  by 2.3 ps, on the path from `axk_arready` through the AR slice's one gate
+  and the hold padding of the input, and BC hold by 11.1 ps. The runs of one
+  design have moved by tens of picoseconds between placements. The tree's
+  skew is 160.6 ps at WC, none of the flow's clock tree settings cut it, and
+  hold takes 202,669 buffers, a quarter of the standard cells. The repair
+  after clock tree synthesis stops at its buffer limit, and the later repairs
+  finish the work (`syn/pnr/README.rst`).
+- The K and V ports keep a port-mode gate in front of their registers
+  (`hh_rd_guard`): ARVALID and RVALID are masked until the port is live and
+  RREADY is held high in the quiet interval, one or two gates after the mode
+  registers. Moving the gate behind the port registers would delay RREADY of
+  the quiet interval by a cycle after reset.
+- The throughput margins are thin. `perf_d256` lands at 0.4503 against its
+  floor of 0.45 and `perf_tok_d256` at 0.452. The one-key-per-cycle streams
+  sit between 91.1 % and 92.1 % of one key per cycle against floors of 90 %,
+  and seeds differ by about half a percent. Registering the K and V R
+  channels cost about 0.3 % on the d = 256 streams. In the stream runs the
+  port moves one beat per cycle, and the memory model, which serves due
+  bursts in random order, delays some bursts past 500 cycles. About 1.7 %
+  more is lost at each pass end, where the gate waits for the output array
+  to be released.
+- A lone single-KV-head decode lands at 0.78 keys per cycle and is reported,
   not held to the 0.90 floor. Its tail holds two write-response latencies
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps by 5 ps and the
-  flat `hh_score` run by 2 ps, where equivalent builds moved by up to 60 ps.
+- Synthesis margins are thin. The engine run and the flat `hh_score` run
+  meet 3,000 ps by 2 ps, where equivalent builds moved by up to 60 ps.
   In `hh_wgt` the loop path from the substream select through the first
   stage of the shared adder meets by 12 ps and missed by 64 ps with an
   equivalent rewrite of that adder.
@@ -209,13 +212,27 @@ ps of uncertainty where setup keeps 100 ps. Both are our decisions, and
   constants start known rather than at X.
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
+- `kv_stall_errors` holds RREADY low for long stretches after a read error,
+  so its recovery time (about 7,700 cycles) measures the stalled job, not
+  the 2,000-cycle fault-recovery limit, and the test does not check it. The
+  limit is measured by the other fault tests of the results table.
+- `hh_cmd` and `hh_bt` are instantiated without parameters, so in reduced
+  builds they keep their default `NUM_ROWS` of 8, which neither uses.
+- The register port's READY outputs are registers, so each is high at most
+  every other cycle, and an access presented in the first cycle after reset
+  waits one cycle.
 
 ## Release
 
-This is not a release. Synthesis at full size meets 3.0 ns and the gate-level
-runs pass, but the layout misses timing, the routed netlist has no proof
-against the RTL, and `perf_tok_d256` is below its floor (see the known
-issues). No known issue is data corruption, a hang or a missing feature.
+This is release 1.0. It has every feature of the first release. Synthesis of
+the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the synthesized
+netlist leaves reset with its control outputs known and runs a decode job
+bit-exactly (`make gate`), and the layout at 1 × 32 routes every net with no
+router violation, meets setup and hold at WC and BC, and is proved equal to
+its RTL (`make pnr`). All three were run on the same tree. The results are
+those of the tables above. No known issue is data corruption, a hang or a
+missing feature. Tree masks for speculative decoding, the first item of the
+later work, are not built.
 
 ## CI
 
