@@ -238,22 +238,26 @@ later work, are not built.
 
 `.ci/run` installs its packages into a virtual environment, checks the tools
 (`make tools-check`) and runs `make ci`, which runs each target in turn and
-prints its time. In a clean clone with an empty HOME on an eight-core
-machine, while a layout run shared it, the final tree passed in 27 minutes of
-wall time and 118 minutes of CPU time.
+prints its wall and CPU time. CI runs the first seed of each test
+(`CI_SEEDS_PER_TEST=1`), which for the throughput tests is the seed named in
+the results table, and each mutant's test on its first seed. `make test`
+runs every seed of the list, `make ci CI_SEEDS_PER_TEST=0` does so in CI's
+order, and `make soak` runs the seeded tests on new seeds. Each simulation
+builds and runs on one thread, because the runner fills the cores with runs.
 
-| target | wall time on eight cores |
-| --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.3 minutes |
-| `make test` (127 runs, one of them the listed known issue) | 10.5 minutes |
-| `make accuracy` | 2.7 minutes |
-| `make coverage` (Verilator build and 27 runs) | 5.2 minutes |
-| `make formal` | 1.6 minutes |
-| `make mutants` | 5.4 minutes |
+In a clean clone with an empty HOME on an otherwise quiet eight-core machine,
+the final tree's `.ci/run` passed in 17.5 minutes of wall time and 77
+minutes of CPU time.
 
-On two cores, with the other six of the machine loaded, a run of the same
-targets took 48 minutes of wall time and 86 minutes of CPU time. That run took
-the first two seeds of each test. Every seed, which CI now runs, adds about
-2.5 minutes there, and `make ci CI_SEEDS_PER_TEST=2` takes the first two
-again. The coverage build compiles its evaluation code at -O1, because its
-runs took seven times as long at -O0.
+| target | wall time | CPU time |
+| --- | --- | --- |
+| `make lint`, `make elab`, `make test-model` | 1.4 minutes | 1.4 minutes |
+| `make test` (89 runs) | 6.1 minutes | 35.2 minutes |
+| `make accuracy` | 1.7 minutes | 7.6 minutes |
+| `make coverage` (Verilator build and 27 runs) | 3.7 minutes | 17.6 minutes |
+| `make formal` | 1.0 minute | 2.9 minutes |
+| `make mutants` | 3.4 minutes | 12.3 minutes |
+
+A machine with two cores should take about 40 minutes, half the CPU time,
+but that was not measured. The coverage build compiles its evaluation code
+at -O1, because its runs took seven times as long at -O0.
