@@ -166,6 +166,11 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   RREADY is held high in the quiet interval, one or two gates after the mode
   registers. Moving the gate behind the port registers would delay RREADY of
   the quiet interval by a cycle after reset.
+- The AR slice of the K and V ports (`hh_kvf_port`) is written inline and
+  repeats the logic of the common slice `hh_skid` that the M port uses, with
+  the burst issue folded in. The two were written side by side, and folding
+  the port onto `hh_skid` is left for a later change, because it would need
+  the layout and its proofs to be run again.
 - The throughput margins are thin. `perf_d256` lands at 0.4503 against its
   floor of 0.45 and `perf_tok_d256` at 0.452. The one-key-per-cycle streams
   sit between 91.1 % and 92.1 % of one key per cycle against floors of 90 %,
