@@ -56,8 +56,9 @@ K, V   0 to 31, each ID on one burst at a     32 bursts per port
        time; R beats of different IDs may
        interleave
 M      0 descriptors and completions,         any number per ID, in order per
-       1 block tables, 2 queries and scale    ID as AXI requires
-       tables, 3 partial states and outputs,
+       1 block tables, 2 queries, scale       ID as AXI requires
+       tables and tree-mask records,
+       3 partial states and outputs,
        4 per-token scales
 ====== ====================================== =================================
 
@@ -100,7 +101,7 @@ Otherwise the write is ignored and answered SLVERR.
 offset name               access reset        description
 ====== ================== ====== ============ ====================================
 0x000  ID                 RO     0x48484154   "HHAT"
-0x004  VERSION            RO     0x00010000   major 1, minor 0
+0x004  VERSION            RO     0x00010001   major 1, minor 1
 0x008  CTRL               RW     0            bit 0 ENABLE, bit 1 QUIESCE
 0x00C  STATUS             RO     0x00000005   engine state (see below)
 0x010  IRQ_STATUS         W1C    0            interrupt causes
@@ -131,6 +132,8 @@ offset name               access reset        description
                                               arrays, idle only
 0x090  WDOG_LIMIT         RW     0            watchdog limit in cycles, 0 is off,
                                               idle only
+0x098  MASK_BASE_LO       RW     0            tree-mask table base [31:0], idle only
+0x09C  MASK_BASE_HI       RW     0            tree-mask table base [47:32], idle only
 0x0A0  OUTST_K            RO     0            K bursts outstanding
 0x0A4  OUTST_V            RO     0            V bursts outstanding
 0x0A8  OUTST_M            RO     0            M reads [15:0] and writes [31:16]
@@ -151,7 +154,7 @@ of DRING_SIZE and CRING_SIZE, the bits of CTRL, STATUS, IRQ_STATUS and
 IRQ_ENABLE outside their named fields, and the low bits of a base or stride
 register below its alignment. A write of 16 to a size register thus sets the
 size to 0. The base registers must be aligned (descriptor ring 64 bytes,
-completion ring 32 bytes, pools and scale arrays 4 KB), PAGE_STRIDE is a
+completion ring 32 bytes, pools, scale arrays and the tree-mask table 4 KB), PAGE_STRIDE is a
 multiple of 4 KB and SCALE_STRIDE a multiple of 256. The engine holds these
 rules itself by reading the low bits as zero.
 
@@ -266,7 +269,10 @@ word   bits    field        meaning
 5      31:16   USER_TAG     copied to the completion entry
 6      31:0    SM_SCALE     softmax scale, FP32
 7      5:0     KV_FIRST     absolute index of the job's first KV head
-7      31:6    reserved     zero
+7      7:6     reserved     zero
+7      14:8    TREE_SIZE    N, draft tokens of a tree job, 0 is none
+7      15      reserved     zero
+7      31:16   TREE_INDEX   tree-mask record of a tree job
 8, 9   63:0    BT_ADDR      block table of the sequence
 10, 11 63:0    Q_ADDR       queries
 12, 13 63:0    OUT_ADDR     outputs, or partial states of a partition job
@@ -279,14 +285,17 @@ The fields a job type uses:
 =========== ====================================================================
 job type    fields used
 =========== ====================================================================
-decode      all but QPOS and the partition fields, T = 1
+decode      all but QPOS, TREE_INDEX and the partition fields, T = 1
 prefill     all but the partition fields
-partition   all but QPOS, T = 1
-merge       GROUP, TOKENS (T = 1), KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
-            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG. DTYPE, SCALE_MODE, PAGE_SIZE,
-            LENGTH, QPOS, WINDOW, PART_PAGES, SM_SCALE, KV_FIRST, Q_ADDR and
-            BT_ADDR are ignored and not checked.
+partition   all but QPOS and TREE_INDEX, T = 1, or all fields for a tree job
+merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
+            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE. DTYPE, SCALE_MODE,
+            PAGE_SIZE, LENGTH, QPOS, WINDOW, PART_PAGES, SM_SCALE, KV_FIRST,
+            TREE_INDEX, Q_ADDR and BT_ADDR are ignored and not checked.
 =========== ====================================================================
+
+A tree job is a prefill or partition job with TREE_SIZE not 0. TREE_INDEX is
+used only by a tree job and is otherwise ignored and not checked.
 
 AUX_ADDR of a decode, prefill or partition job is used only with SCALE_MODE 1.
 Otherwise it is ignored and not checked.
@@ -313,12 +322,13 @@ sub  name                the descriptor is rejected when
 5    PAGE_SIZE           PAGE_SIZE is 3
 6    GROUP               GROUP is 0 or above 8
 7    TOKENS              TOKENS is 0 or above floor(8 / GROUP), or not 1 for a
-                         decode, partition or merge job
+                         decode job or a partition job that is not a tree job
 8    KV_HEADS            KV_HEADS is 0 or above 64, or KV_FIRST + KV_HEADS is
                          above 64
 9    LENGTH              a prefill job has LENGTH 0
-10   POSITION            prefill: QPOS + TOKENS is above LENGTH; decode and
-                         partition: QPOS is not 0
+10   POSITION            prefill and tree jobs: QPOS + TOKENS is above LENGTH;
+                         decode, and partition jobs that are not tree jobs:
+                         QPOS is not 0
 11   PARTITION           decode and prefill: any partition field is not 0;
                          partition: PART_PAGES or PART_COUNT is 0; merge:
                          PART_COUNT is 0; partition and merge: PART_FIRST +
@@ -333,6 +343,14 @@ sub  name                the descriptor is rejected when
 15   SCALE_STRIDE        per-token scales: (KV_FIRST + KV_HEADS) x page size x 4
                          is above SCALE_STRIDE
 16   RESERVED            a reserved bit is set
+17   TREE_SIZE           TREE_SIZE is above 64
+18   TREE_JOB            TREE_SIZE is not 0 on a decode or merge job
+19   TREE_LENGTH         a tree job's TREE_SIZE is above LENGTH
+20   TREE_POSITION       a tree job's QPOS + TREE_SIZE is below LENGTH (QPOS
+                         below PREFIX)
+21   TREE_WINDOW         a tree job's WINDOW is 1 to 64
+22   TREE_RANGE          a tree job's record ends at or above 2^48, that is
+                         MASK_BASE + 512 x (TREE_INDEX + 1) is above 2^48
 ==== =================== ========================================================
 
 Element bytes are 2 for BF16 and 1 for FP8 and INT8. Checks 14 and 15 do not
@@ -388,6 +406,7 @@ code name             cause
 0x08 PS_READ          a merge job's partial-state read was answered with an error
 0x09 OUT_WRITE        an output or partial-state write was answered with an error
 0x0A WATCHDOG         the job ran past WDOG_LIMIT
+0x0B MASK_READ        a tree-mask record read was answered with an error
 ==== ================ ==============================================================
 
 A job keeps the first code it gets. When faults of one job are detected in the
@@ -437,6 +456,14 @@ Partial states
   + r) x (32 + 4 d), with BASE = OUT_ADDR for a partition job and AUX_ADDR for
   a merge job. Only rows below T x G are written.
 
+Tree-mask records
+  The tree-mask table at MASK_BASE holds records of 512 bytes, and record i is
+  at MASK_BASE + 512 i. A tree job uses record TREE_INDEX. Node n's bitmap (n
+  from 0 to 63) is the little-endian 64-bit word at byte 8 n of the record.
+  Bit m set means that node n attends tree token m. Bits at or above the job's
+  TREE_SIZE are ignored, and so are the words of nodes that no row of the job
+  holds.
+
 Rows, positions and masks
 -------------------------
 
@@ -444,12 +471,32 @@ A row group is the query rows of one KV head. With group size G and T tokens,
 row r (0 to 7) is active when r < T x G, and it is token t = r / G of query
 head g = r mod G. Inactive rows read and write nothing.
 
-A query sits at position p: p = LENGTH - 1 for decode and partition jobs, and
-p = QPOS + t for prefill. It attends keys lo to hi, both included, with
+Outside tree jobs, a query sits at position p: p = LENGTH - 1 for decode and
+partition jobs, and p = QPOS + t for prefill. It attends keys lo to hi, both included, with
 lo = max(0, p - W + 1) when WINDOW W is not 0 (lo = 0 otherwise) and
 hi = min(p, LENGTH - 1). A row with lo > hi, or a job with LENGTH 0, has no
 key. Such a row writes zeros (all d elements 0x0000), or a partial state with
 the empty flag set.
+
+A tree job checks a tree of N = TREE_SIZE draft tokens. The draft tokens are
+the last N keys of the sequence, at positions PREFIX = LENGTH - N to LENGTH -
+1, and key PREFIX + m is tree token m. The job's T query tokens are nodes c =
+QPOS - PREFIX to QPOS - PREFIX + T - 1, so token t of the job is node c + t,
+and each row takes the bitmap of its node. Every active row of a tree job has
+the same bounds, lo = max(0, PREFIX - W + 1) when W is not 0 (lo = 0
+otherwise) and hi = LENGTH - 1. Row r has, besides, its own lower bound lo_r =
+max(0, PREFIX + c_r - W) when W is not 0 (lo_r = 0 otherwise), where c_r is the
+number of bits of its bitmap below N, or 1 when there is none. Row r attends
+key j when all of these hold:
+
+- lo <= j <= hi and j >= lo_r,
+- j < PREFIX, or bit j - PREFIX of the row's bitmap is set.
+
+A tree job's window is 0 or above 64, so the window never cuts a tree key. A
+chain tree, in which node n's bitmap has bits 0 to n set, attends exactly the
+keys of a prefill job with the same QPOS. A row of a tree job that attends no
+key writes zeros, or a partial state with the empty flag set, like any other
+row with no key.
 
 A partition job covers partitions PART_FIRST to PART_FIRST + PART_COUNT - 1.
 Partition q covers block-table entries q x PART_PAGES to (q + 1) x PART_PAGES -
@@ -457,7 +504,9 @@ Partition q covers block-table entries q x PART_PAGES to (q + 1) x PART_PAGES -
 holding none of a row's keys writes an empty state for the row. A merge job
 combines, for every active row of every KV head, partitions PART_FIRST to
 PART_FIRST + PART_COUNT - 1 in that order, by the merge of the arithmetic
-specification, and writes the BF16 output.
+specification, and writes the BF16 output. A merge job takes T from 1 to
+floor(8 / G) like a prefill job, so the partial states of a tree job with T
+above 1 are merged by a merge job with the same G and T.
 
 The engine reads the pages of a pass entry by entry. A block-table entry is
 needed when its page holds a key of at least one active row of the pass, and
@@ -471,8 +520,20 @@ Block-table entries are read in aligned 32-byte beats, once per pass, so an
 entry outside the pass's range is read when it shares a beat with one inside
 it. Such an entry is never checked or used.
 
+The bitmaps arrive with the queries, after the walk of the pass has begun, so
+the entries that a tree pass needs are taken from the bounds lo and hi alone.
+A tree pass needs every entry that holds a key from lo to LENGTH - 1 (within
+its partition), whatever its bitmaps name. Each of those pages is read once
+per job, and an entry among them that is out of the pool ends the job with
+BT_OUT_OF_POOL even when no bitmap names a key of its page.
+
 The queries of every active row are read for a pass that has at least one key.
-A pass with no key reads no query.
+A pass with no key reads no query. A tree pass with at least one key also
+reads the bitmap words of its T nodes, bytes MASK_BASE + 512 x TREE_INDEX + 8
+x (QPOS - PREFIX) to that address + 8 T - 1, as one burst of the 32-byte beats
+that hold them (one to three beats) on ID 2. The burst never crosses a 4 KB
+boundary, because the record is 512-byte aligned. Its order against the
+pass's query reads is not specified. A tree pass with no key reads no bitmap.
 
 Results
 -------
@@ -485,8 +546,10 @@ A non-finite element (NaN or infinity in BF16, NaN in FP8 E4M3) or a
 non-finite scale poisons rows as follows. A key is flagged when an element of
 its K or V or one of its scales is non-finite. A row's query is flagged when
 one of its elements is non-finite, and every row's query is flagged when
-SM_SCALE is non-finite. A row is poisoned when it attends a flagged key within
-its bounds, or when its own query is flagged and it attends at least one key.
+SM_SCALE is non-finite. A row is poisoned when it attends a flagged key, or
+when its own query is flagged and it attends at least one key. A row of a tree
+job attends the keys of the rule above, so a flagged tree key poisons exactly
+the rows whose bitmaps name it.
 A poisoned row writes 0x7FC0 in every element, or a partial state with the
 poison flag. The job completes normally and its completion entry has NONFINITE
 set. A partition job that writes a partial state with the poison flag sets

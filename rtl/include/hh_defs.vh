@@ -19,6 +19,10 @@ localparam FP32_W = 32;
 localparam BF16_W = 16;
 localparam CODE_W = 8;  // error code
 localparam SUBCODE_W = 8;  // malformed-descriptor check
+localparam TSIZE_W = 7;  // tree size, 0 to 64
+localparam TREE_MAX = 64;  // draft tokens of a tree
+localparam MASK_REC_LOG2 = 9;  // 512-byte tree-mask records
+localparam MASK_WORD_W = 64;  // one node's bitmap
 
 // PORTS
 localparam KV_DATA_W = 1024;
@@ -102,6 +106,7 @@ localparam [CODE_W-1:0] ERR_Q_READ = 8'h07;  // queries or scale tables
 localparam [CODE_W-1:0] ERR_PS_READ = 8'h08;  // partial states of a merge
 localparam [CODE_W-1:0] ERR_OUT_WRITE = 8'h09;
 localparam [CODE_W-1:0] ERR_WATCHDOG = 8'h0A;
+localparam [CODE_W-1:0] ERR_MASK_READ = 8'h0B;  // tree-mask record
 
 // MALFORMED-DESCRIPTOR CHECKS
 localparam [SUBCODE_W-1:0] MAL_NONE = 8'd0;
@@ -121,6 +126,12 @@ localparam [SUBCODE_W-1:0] MAL_ADDR_RANGE = 8'd13;
 localparam [SUBCODE_W-1:0] MAL_SLICE_STRIDE = 8'd14;
 localparam [SUBCODE_W-1:0] MAL_SCALE_STRIDE = 8'd15;
 localparam [SUBCODE_W-1:0] MAL_RESERVED = 8'd16;
+localparam [SUBCODE_W-1:0] MAL_TREE_SIZE = 8'd17;
+localparam [SUBCODE_W-1:0] MAL_TREE_JOB = 8'd18;
+localparam [SUBCODE_W-1:0] MAL_TREE_LENGTH = 8'd19;
+localparam [SUBCODE_W-1:0] MAL_TREE_POSITION = 8'd20;
+localparam [SUBCODE_W-1:0] MAL_TREE_WINDOW = 8'd21;
+localparam [SUBCODE_W-1:0] MAL_TREE_RANGE = 8'd22;
 
 // STREAM ITEM KINDS
 localparam KIND_W = 2;

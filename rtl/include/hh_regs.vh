@@ -32,6 +32,8 @@ localparam [11:0] REG_VSCALE_BASE_LO = 12'h080;
 localparam [11:0] REG_VSCALE_BASE_HI = 12'h084;
 localparam [11:0] REG_SCALE_STRIDE = 12'h088;
 localparam [11:0] REG_WDOG_LIMIT = 12'h090;
+localparam [11:0] REG_MASK_BASE_LO = 12'h098;
+localparam [11:0] REG_MASK_BASE_HI = 12'h09C;
 localparam [11:0] REG_OUTST_K = 12'h0A0;
 localparam [11:0] REG_OUTST_V = 12'h0A4;
 localparam [11:0] REG_OUTST_M = 12'h0A8;
@@ -43,7 +45,7 @@ localparam [11:0] REG_JOBS_DONE = 12'h0C0;
 localparam [11:0] REG_JOBS_FAILED = 12'h0C4;
 
 localparam [31:0] HH_ID_VALUE = 32'h4848_4154;  // "HHAT"
-localparam [31:0] HH_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] HH_VERSION_VALUE = 32'h0001_0001;
 
 // CTRL
 localparam CTRL_ENABLE_BIT = 0;

@@ -7,7 +7,9 @@
 
 // JOB (hh_cmd to hh_seq)
 // Only the tag and reject bit of a rejected job are valid. Decode and partition
-// jobs carry len - 1 in J_QPOS (0 when len is 0).
+// jobs carry len - 1 in J_QPOS (0 when len is 0), tree jobs their own QPOS. J_MADDR
+// is the tree-mask record, MASK_BASE + 512 x TREE_INDEX, and J_TSIZE is 0 outside
+// tree jobs.
 localparam J_TAG_LSB = 0;
 localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
 localparam J_TYPE_LSB = J_REJECT_BIT + 1;
@@ -31,7 +33,9 @@ localparam J_BT_ADDR_LSB = J_SMSCALE_LSB + FP32_W;
 localparam J_Q_ADDR_LSB = J_BT_ADDR_LSB + ADDR_W;
 localparam J_OUT_ADDR_LSB = J_Q_ADDR_LSB + ADDR_W;
 localparam J_AUX_ADDR_LSB = J_OUT_ADDR_LSB + ADDR_W;
-localparam JOB_W = J_AUX_ADDR_LSB + ADDR_W;
+localparam J_TSIZE_LSB = J_AUX_ADDR_LSB + ADDR_W;
+localparam J_MADDR_LSB = J_TSIZE_LSB + TSIZE_W;
+localparam JOB_W = J_MADDR_LSB + ADDR_W;
 
 // WALK REQUEST (hh_seq to hh_bt)
 // W_EMPTY asks for START and END with no page between them. KIND_JOB_END waits
@@ -86,7 +90,15 @@ localparam R_OADDR_LSB = R_QADDR_LSB + ADDR_W;
 localparam R_AUX_LSB = R_OADDR_LSB + ADDR_W;
 localparam R_PSTRIDE_LSB = R_AUX_LSB + ADDR_W;
 localparam R_PSTRIDE_W = 32;
-localparam REC_W = R_PSTRIDE_LSB + R_PSTRIDE_W;
+// Tree pass: R_LO and R_HI hold the pass bounds for every active row, R_MADDR the
+// bitmap word of the pass's first node, and R_PREFIX and R_WINDOW give each row's
+// own lower bound once its bitmap is known.
+localparam R_TREE_BIT = R_PSTRIDE_LSB + R_PSTRIDE_W;
+localparam R_TSIZE_LSB = R_TREE_BIT + 1;
+localparam R_PREFIX_LSB = R_TSIZE_LSB + TSIZE_W;
+localparam R_WINDOW_LSB = R_PREFIX_LSB + POS_W;
+localparam R_MADDR_LSB = R_WINDOW_LSB + POS_W;
+localparam REC_W = R_MADDR_LSB + ADDR_W;
 
 // PARTIAL-STATE RECORD
 localparam PSH_S_LSB = 0;
