@@ -40,10 +40,24 @@ OPERATORS = [
 ]
 
 
-def candidate_lines(path):
+def added_lines(path, base):
+    """Numbers of the lines of path that the tree adds or changes against revision base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(path, base=None):
     lines = []
+    keep = None if base is None else added_lines(path, base)
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            if keep is not None and number not in keep:
+                continue
             code = text.split("//")[0].strip()
             if not code or code.startswith(("`", "input", "output", "wire ", "reg ",
                                              "localparam", "parameter", "module",
@@ -81,7 +95,7 @@ def draw(args):
     pools = {"control": [], "data": []}
     for unit in UNITS:
         for path in unit_files(unit):
-            for number, text in candidate_lines(path):
+            for number, text in candidate_lines(path, args.new_since):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{path}\t{number}")
     rows = []
@@ -318,6 +332,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="hollyhock")
     draw_parser.add_argument("--add", action="store_true")
+    # Draws for a new feature take only the lines it added since a revision.
+    draw_parser.add_argument("--new-since")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--only", nargs="*")
