@@ -32,6 +32,8 @@
 #define HH_REG_VSCALE_BASE_HI 0x084u
 #define HH_REG_SCALE_STRIDE   0x088u
 #define HH_REG_WDOG_LIMIT     0x090u
+#define HH_REG_MASK_BASE_LO   0x098u
+#define HH_REG_MASK_BASE_HI   0x09Cu
 #define HH_REG_OUTST_K        0x0A0u
 #define HH_REG_OUTST_V        0x0A4u
 #define HH_REG_OUTST_M        0x0A8u
@@ -44,7 +46,7 @@
 
 /* RESET VALUES */
 #define HH_ID_RESET             0x48484154u
-#define HH_VERSION_RESET        0x00010000u
+#define HH_VERSION_RESET        0x00010001u
 #define HH_CTRL_RESET           0x00000000u
 #define HH_STATUS_RESET         0x00000005u /* IDLE and QUIET */
 #define HH_IRQ_STATUS_RESET     0x00000000u
@@ -71,6 +73,8 @@
 #define HH_VSCALE_BASE_HI_RESET 0x00000000u
 #define HH_SCALE_STRIDE_RESET   0x00000000u
 #define HH_WDOG_LIMIT_RESET     0x00000000u
+#define HH_MASK_BASE_LO_RESET   0x00000000u
+#define HH_MASK_BASE_HI_RESET   0x00000000u
 #define HH_OUTST_K_RESET        0x00000000u
 #define HH_OUTST_V_RESET        0x00000000u
 #define HH_OUTST_M_RESET        0x00000000u
@@ -83,7 +87,7 @@
 #define HH_QUIET_CYCLES         4096u /* STATUS.QUIET after reset */
 
 #define HH_ID_VALUE      0x48484154u /* "HHAT" */
-#define HH_VERSION_VALUE 0x00010000u
+#define HH_VERSION_VALUE 0x00010001u
 
 /* CTRL */
 #define HH_CTRL_ENABLE  (1u << 0)
@@ -120,6 +124,7 @@
 #define HH_POOL_ALIGN         4096u
 #define HH_PAGE_STRIDE_ALIGN  4096u
 #define HH_SCALE_STRIDE_ALIGN 256u
+#define HH_MASK_ALIGN         4096u
 
 /* DESCRIPTOR */
 #define HH_DESC_BYTES 64u
@@ -162,8 +167,12 @@
 #define HH_D5_USER_TAG_MASK    0xFFFF0000u
 
 /* word 7 */
-#define HH_D7_KV_FIRST_MASK 0x0000003Fu
-#define HH_D7_RESERVED_MASK 0xFFFFFFC0u
+#define HH_D7_KV_FIRST_MASK    0x0000003Fu
+#define HH_D7_TREE_SIZE_SHIFT  8
+#define HH_D7_TREE_SIZE_MASK   (0x7Fu << HH_D7_TREE_SIZE_SHIFT)
+#define HH_D7_TREE_INDEX_SHIFT 16
+#define HH_D7_TREE_INDEX_MASK  (0xFFFFu << HH_D7_TREE_INDEX_SHIFT)
+#define HH_D7_RESERVED_MASK    0x000080C0u
 
 /* Job types, element types, scale modes, head dimensions and page sizes. */
 #define HH_OP_DECODE    1u
@@ -202,7 +211,7 @@ struct hh_desc {
   uint32_t part;      /* PART_PAGES [15:0], PART_COUNT [31:16] */
   uint32_t part_tag;  /* PART_FIRST [15:0], USER_TAG [31:16] */
   uint32_t sm_scale;  /* FP32 bit pattern */
-  uint32_t kv_first;
+  uint32_t kv_first;  /* KV_FIRST [5:0], TREE_SIZE [14:8], TREE_INDEX [31:16] */
   uint64_t bt_addr;
   uint64_t q_addr;
   uint64_t out_addr;
@@ -239,30 +248,43 @@ struct hh_cmpl {
 #define HH_ERR_PS_READ        0x08u
 #define HH_ERR_OUT_WRITE      0x09u
 #define HH_ERR_WATCHDOG       0x0Au
+#define HH_ERR_MASK_READ      0x0Bu
 
 /* Parse checks, in the order they are applied. */
-#define HH_MAL_NONE         0u
-#define HH_MAL_OPCODE       1u
-#define HH_MAL_DTYPE        2u
-#define HH_MAL_SCALE_MODE   3u
-#define HH_MAL_HEAD_DIM     4u
-#define HH_MAL_PAGE_SIZE    5u
-#define HH_MAL_GROUP        6u
-#define HH_MAL_TOKENS       7u
-#define HH_MAL_KV_HEADS     8u
-#define HH_MAL_LENGTH       9u
-#define HH_MAL_POSITION     10u
-#define HH_MAL_PARTITION    11u
-#define HH_MAL_ALIGN        12u
-#define HH_MAL_ADDR_RANGE   13u
-#define HH_MAL_SLICE_STRIDE 14u
-#define HH_MAL_SCALE_STRIDE 15u
-#define HH_MAL_RESERVED     16u
+#define HH_MAL_NONE          0u
+#define HH_MAL_OPCODE        1u
+#define HH_MAL_DTYPE         2u
+#define HH_MAL_SCALE_MODE    3u
+#define HH_MAL_HEAD_DIM      4u
+#define HH_MAL_PAGE_SIZE     5u
+#define HH_MAL_GROUP         6u
+#define HH_MAL_TOKENS        7u
+#define HH_MAL_KV_HEADS      8u
+#define HH_MAL_LENGTH        9u
+#define HH_MAL_POSITION      10u
+#define HH_MAL_PARTITION     11u
+#define HH_MAL_ALIGN         12u
+#define HH_MAL_ADDR_RANGE    13u
+#define HH_MAL_SLICE_STRIDE  14u
+#define HH_MAL_SCALE_STRIDE  15u
+#define HH_MAL_RESERVED      16u
+#define HH_MAL_TREE_SIZE     17u
+#define HH_MAL_TREE_JOB      18u
+#define HH_MAL_TREE_LENGTH   19u
+#define HH_MAL_TREE_POSITION 20u
+#define HH_MAL_TREE_WINDOW   21u
+#define HH_MAL_TREE_RANGE    22u
 
 /* PARTIAL-STATE RECORD */
 #define HH_PSTATE_HEADER_BYTES 32u
 #define HH_PSTATE_EMPTY        (1u << 0) /* header bit 64, word 2 */
 #define HH_PSTATE_POISON       (1u << 1) /* header bit 65, word 2 */
 #define HH_PSTATE_BYTES(d)     (HH_PSTATE_HEADER_BYTES + 4u * (uint32_t)(d))
+
+/* TREE-MASK RECORD */
+#define HH_TREE_MAX         64u /* draft tokens of a tree */
+#define HH_MASK_REC_BYTES   512u
+#define HH_MASK_WORD_BYTES  8u  /* one node's bitmap */
+#define HH_MASK_REC_ADDR(base, index) ((uint64_t)(base) + HH_MASK_REC_BYTES * (uint64_t)(index))
 
 #endif

@@ -7,6 +7,7 @@ module hh_cmd_parse #(
 
     regs_page_stride,
     regs_scale_stride,
+    regs_mask_base,
 
     fetch_valid,
     parse_ready,
@@ -40,12 +41,16 @@ module hh_cmd_parse #(
   localparam [SHIFT_W-1:0] PS_LOG2_MIN = 4;  // 16 tokens
   localparam [SHIFT_W-1:0] D_LOG2_MIN = 6;  // 64 elements
   localparam [SHIFT_W-1:0] SCALE_LOG2 = 2;  // one FP32 scale
+  localparam [D_TSIZE_W-1:0] MAX_TREE = TREE_MAX;
+  localparam [POS_W-1:0] TREE_WINDOW_MAX = TREE_MAX;  // windows 1 to 64 could cut a tree key
+  localparam integer NUM_CHECKS = {{(32 - SUBCODE_W) {1'b0}}, MAL_TREE_RANGE};
 
   input clk;
   input rst_n;
 
   input [31:0] regs_page_stride;
   input [31:0] regs_scale_stride;
+  input [ADDR_W-1:0] regs_mask_base;
 
   input fetch_valid;
   output parse_ready;
@@ -84,6 +89,8 @@ module hh_cmd_parse #(
   wire [D_USER_TAG_W-1:0] user_tag = d[D_USER_TAG_LSB+:D_USER_TAG_W];
   wire [FP32_W-1:0] sm_scale = d[D_SMSCALE_LSB+:FP32_W];
   wire [KVH_W-1:0] kv_first = d[D_KVFIRST_LSB+:KVH_W];
+  wire [D_TSIZE_W-1:0] tree_size = d[D_TSIZE_LSB+:D_TSIZE_W];
+  wire [D_TINDEX_W-1:0] tree_index = d[D_TINDEX_LSB+:D_TINDEX_W];
   wire [D_ADDR_FIELD_W-1:0] bt_addr = d[D_BT_ADDR_LSB+:D_ADDR_FIELD_W];
   wire [D_ADDR_FIELD_W-1:0] q_addr = d[D_Q_ADDR_LSB+:D_ADDR_FIELD_W];
   wire [D_ADDR_FIELD_W-1:0] out_addr = d[D_OUT_ADDR_LSB+:D_ADDR_FIELD_W];
@@ -93,6 +100,8 @@ module hh_cmd_parse #(
   wire is_prefill = (opcode == {1'b0, JOB_PREFILL});
   wire is_partition = (opcode == {1'b0, JOB_PARTITION});
   wire is_merge = (opcode == {1'b0, JOB_MERGE});
+  wire tree_set = (tree_size != {D_TSIZE_W{1'b0}});
+  wire is_tree = (is_prefill || is_partition) && tree_set;
 
   // STAGE 1 CHECKS
   reg [TOKENS_W-1:0] max_tokens;
@@ -117,7 +126,7 @@ module hh_cmd_parse #(
   wire bad_page_size = !is_merge && (page_size == CODE_UNUSED);
   wire bad_group = (group == {GROUP_W{1'b0}}) || (group > MAX_GROUP);
   wire bad_tokens = (tokens == {TOKENS_W{1'b0}}) || (tokens > max_tokens) ||
-      (!is_prefill && (tokens != 4'd1));
+      ((is_decode || (is_partition && !tree_set)) && (tokens != 4'd1));
   wire bad_kv_heads = (kv_heads == {D_KVHEADS_W{1'b0}}) || (kv_heads > MAX_JOB_HEADS) ||
       (!is_merge && (kv_sum > MAX_KV_HEADS));
   wire bad_length = is_prefill && (length == {POS_W{1'b0}});
@@ -143,7 +152,19 @@ module hh_cmd_parse #(
       (d[D_RSVD1_LSB+:D_RSVD1_W] != {D_RSVD1_W{1'b0}}) ||
       (d[D_RSVD2_LSB+:D_RSVD2_W] != {D_RSVD2_W{1'b0}}) ||
       (d[D_RSVD3_LSB+:D_RSVD3_W] != {D_RSVD3_W{1'b0}}) ||
-      (d[D_RSVD7_LSB+:D_RSVD7_W] != {D_RSVD7_W{1'b0}});
+      (d[D_RSVD7_LSB+:D_RSVD7_W] != {D_RSVD7_W{1'b0}}) || d[D_RSVD7B_BIT];
+
+  // TREE CHECKS
+  // The record address carries into bit 48 exactly when the record ends past
+  // 2^48, because records are 512-byte aligned.
+  wire [ADDR_W:0] tree_rec = {1'b0, regs_mask_base} +
+      {{(ADDR_W + 1 - D_TINDEX_W - MASK_REC_LOG2) {1'b0}}, tree_index, {MASK_REC_LOG2{1'b0}}};
+  wire [POS_W:0] tree_end = {1'b0, qpos} + {{(POS_W + 1 - D_TSIZE_W) {1'b0}}, tree_size};
+  wire bad_tree_size = (tree_size > MAX_TREE);
+  wire bad_tree_job = tree_set && (is_decode || is_merge);
+  wire bad_tree_length = is_tree && ({{(POS_W - D_TSIZE_W) {1'b0}}, tree_size} > length);
+  wire bad_tree_window = is_tree && (window != {POS_W{1'b0}}) && (window <= TREE_WINDOW_MAX);
+  wire bad_tree_range = is_tree && tree_rec[ADDR_W];
 
   // Slice bytes are (first + heads) << (log2 PS + log2 d + log2 element bytes).
   wire [SHIFT_W-1:0] ps_log2 = {2'b00, page_size} + PS_LOG2_MIN;
@@ -153,7 +174,8 @@ module hh_cmd_parse #(
 
   wire [POS_W:0] qpos_end = {1'b0, qpos} + {{(POS_W - TOKENS_W + 1) {1'b0}}, tokens};
   wire [POS_W-1:0] last_pos = (length == {POS_W{1'b0}}) ? {POS_W{1'b0}} : length - 1'b1;
-  wire [POS_W-1:0] job_qpos = is_prefill ? qpos : (is_merge ? {POS_W{1'b0}} : last_pos);
+  wire [POS_W-1:0] job_qpos = (is_prefill || is_tree) ? qpos :
+      (is_merge ? {POS_W{1'b0}} : last_pos);
 
   // REGION ENDS
   // Every region must end below 2^48. Stage 1 forms the room above each base and
@@ -175,7 +197,7 @@ module hh_cmd_parse #(
   reg [RING_IDX_W-1:0] index_s1;
   reg [D_USER_TAG_W-1:0] user_tag_s1;
   reg fence_s1;
-  reg is_prefill_s1;
+  reg pos_end_s1;  // QPOS + TOKENS checked against LENGTH
   reg is_merge_s1;
   reg per_token_s1;
   reg [POS_W-1:0] length_s1;
@@ -189,6 +211,9 @@ module hh_cmd_parse #(
   reg bad_align_s1;
   reg bad_range_s1;
   reg bad_reserved_s1;
+  reg is_tree_s1;
+  reg [POS_W:0] tree_end_s1;
+  reg [4:0] tree_s1;  // checks TREE_SIZE to TREE_RANGE, position left out
   reg [JOB_W-1:0] job_s1;
   reg is_partition_s1;
   reg aux_used_s1;
@@ -228,6 +253,8 @@ module hh_cmd_parse #(
   assign job_fields[J_Q_ADDR_LSB+:ADDR_W] = q_addr[ADDR_W-1:0];
   assign job_fields[J_OUT_ADDR_LSB+:ADDR_W] = out_addr[ADDR_W-1:0];
   assign job_fields[J_AUX_ADDR_LSB+:ADDR_W] = aux_addr[ADDR_W-1:0];
+  assign job_fields[J_TSIZE_LSB+:TSIZE_W] = is_tree ? tree_size : {TSIZE_W{1'b0}};
+  assign job_fields[J_MADDR_LSB+:ADDR_W] = is_tree ? tree_rec[ADDR_W-1:0] : {ADDR_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,7 +270,7 @@ module hh_cmd_parse #(
       index_s1 <= fetch_index;
       user_tag_s1 <= user_tag;
       fence_s1 <= fence || is_merge;
-      is_prefill_s1 <= is_prefill;
+      pos_end_s1 <= is_prefill || is_tree;
       is_merge_s1 <= is_merge;
       per_token_s1 <= (smode == SMODE_TOKEN);
       length_s1 <= length;
@@ -277,6 +304,9 @@ module hh_cmd_parse #(
       ps_records_s1 <= ps_records;
       d_log2_s1 <= d_log2;
       bad_reserved_s1 <= bad_reserved;
+      is_tree_s1 <= is_tree;
+      tree_end_s1 <= tree_end;
+      tree_s1 <= {bad_tree_range, bad_tree_window, bad_tree_length, bad_tree_job, bad_tree_size};
       job_s1 <= job_fields;
     end
   end
@@ -297,11 +327,15 @@ module hh_cmd_parse #(
 
   wire [31:0] slice_bytes = {24'd0, kv_sum_s1} << slice_shift_s1;
   wire [31:0] scale_bytes = {24'd0, kv_sum_s1} << scale_shift_s1;
-  wire bad_position = is_prefill_s1 ? (qpos_end_s1 > {1'b0, length_s1}) : qpos_set_s1;
+  wire bad_position = pos_end_s1 ? (qpos_end_s1 > {1'b0, length_s1}) : qpos_set_s1;
+  wire bad_tree_position = is_tree_s1 && (tree_end_s1 < {1'b0, length_s1});
   wire bad_slice = !is_merge_s1 && (slice_bytes > regs_page_stride);
   wire bad_scale = !is_merge_s1 && per_token_s1 && (scale_bytes > regs_scale_stride);
 
-  wire [15:0] failed = {
+  wire [NUM_CHECKS-1:0] failed = {
+    tree_s1[4:3],
+    bad_tree_position,
+    tree_s1[2:0],
     bad_reserved_s1,
     bad_scale,
     bad_slice,
@@ -317,7 +351,7 @@ module hh_cmd_parse #(
   integer i;
   always @(*) begin
     first_failed = MAL_NONE;
-    for (i = 15; i >= 0; i = i - 1) begin
+    for (i = NUM_CHECKS - 1; i >= 0; i = i - 1) begin
       if (failed[i]) begin
         first_failed = i[SUBCODE_W-1:0] + 1'b1;
       end

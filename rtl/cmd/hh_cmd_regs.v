@@ -37,6 +37,7 @@ module hh_cmd_regs (
     regs_vscale_base,
     regs_scale_stride,
     regs_wdog_limit,
+    regs_mask_base,
 
     sts_idle,
     sts_draining,
@@ -105,6 +106,7 @@ module hh_cmd_regs (
   output [ADDR_W-1:0] regs_vscale_base;
   output [31:0] regs_scale_stride;
   output [31:0] regs_wdog_limit;
+  output [ADDR_W-1:0] regs_mask_base;
 
   // ENGINE STATE
   input sts_idle;
@@ -143,6 +145,7 @@ module hh_cmd_regs (
   reg [ADDR_W-1:12] vscale_base_q;
   reg [31:8] scale_stride_q;  // multiple of 256
   reg [31:0] wdog_limit_q;
+  reg [ADDR_W-1:12] mask_base_q;  // 4 KB aligned
   reg quiesced_q;
 
   // PORT CAPTURE
@@ -232,6 +235,7 @@ module hh_cmd_regs (
       REG_KSCALE_BASE_LO, REG_KSCALE_BASE_HI: idle_only = 1'b1;
       REG_VSCALE_BASE_LO, REG_VSCALE_BASE_HI: idle_only = 1'b1;
       REG_SCALE_STRIDE, REG_WDOG_LIMIT: idle_only = 1'b1;
+      REG_MASK_BASE_LO, REG_MASK_BASE_HI: idle_only = 1'b1;
       default: idle_only = 1'b0;
     endcase
   end
@@ -294,6 +298,7 @@ module hh_cmd_regs (
       vscale_base_q  <= {(ADDR_W - 12) {1'b0}};
       scale_stride_q <= {24{1'b0}};
       wdog_limit_q   <= 32'd0;
+      mask_base_q    <= {(ADDR_W - 12) {1'b0}};
     end else if (write_apply) begin
       case (aw_addr_q)
         REG_CTRL: begin
@@ -321,6 +326,8 @@ module hh_cmd_regs (
         REG_VSCALE_BASE_HI: vscale_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
         REG_SCALE_STRIDE:   scale_stride_q <= wd[31:8];
         REG_WDOG_LIMIT:     wdog_limit_q <= wd;
+        REG_MASK_BASE_LO:   mask_base_q[31:12] <= wd[31:12];
+        REG_MASK_BASE_HI:   mask_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
         default:            ;
       endcase
     end
@@ -424,6 +431,8 @@ module hh_cmd_regs (
       REG_VSCALE_BASE_HI: read_word = {16'd0, vscale_base_q[ADDR_W-1:32]};
       REG_SCALE_STRIDE:   read_word = {scale_stride_q, 8'd0};
       REG_WDOG_LIMIT:     read_word = wdog_limit_q;
+      REG_MASK_BASE_LO:   read_word = {mask_base_q[31:12], 12'd0};
+      REG_MASK_BASE_HI:   read_word = {16'd0, mask_base_q[ADDR_W-1:32]};
       REG_OUTST_K:        read_word = {26'd0, kvf_outst_k};
       REG_OUTST_V:        read_word = {26'd0, kvf_outst_v};
       REG_OUTST_M:        read_word = {mp_outst_wr, mp_outst_rd};
@@ -480,5 +489,6 @@ module hh_cmd_regs (
   assign regs_vscale_base  = {vscale_base_q, 12'd0};
   assign regs_scale_stride = {scale_stride_q, 8'd0};
   assign regs_wdog_limit   = wdog_limit_q;
+  assign regs_mask_base    = {mask_base_q, 12'd0};
 
 endmodule
