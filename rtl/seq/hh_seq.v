@@ -1,10 +1,6 @@
 // Sequencer that splits jobs into passes.
 module hh_seq #(
-    parameter NUM_ROWS  = 8,
-    /* verilator lint_off UNUSEDPARAM */
-    // Kept so that every unit takes the same parameters from the top.
-    parameter DOT_WIDTH = 128
-    /* verilator lint_on UNUSEDPARAM */
+    parameter NUM_ROWS = 8
 ) (
     clk,
     rst_n,
@@ -77,6 +73,8 @@ module hh_seq #(
   localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
   localparam [POS_W-1:0] POS_ONE = 24'd1;
   localparam [POS_W-1:0] POS_ZERO = 24'd0;
+  localparam MASK_WORD_LOG2 = $clog2(MASK_WORD_W / 8);  // bytes of one node's bitmap
+  localparam NODE_W = MASK_REC_LOG2 - MASK_WORD_LOG2;  // node within a record
 
   // STATES
   localparam ST_W = 2;
@@ -116,9 +114,13 @@ module hh_seq #(
   wire [ADDR_W-1:0] seq_q_addr = seq_job_q[J_Q_ADDR_LSB+:ADDR_W];
   wire [ADDR_W-1:0] seq_out_addr = seq_job_q[J_OUT_ADDR_LSB+:ADDR_W];
   wire [ADDR_W-1:0] seq_aux_addr = seq_job_q[J_AUX_ADDR_LSB+:ADDR_W];
+  wire [TSIZE_W-1:0] seq_tsize = seq_job_q[J_TSIZE_LSB+:TSIZE_W];
+  wire [ADDR_W-1:MASK_REC_LOG2] seq_mrec =
+      seq_job_q[J_MADDR_LSB+MASK_REC_LOG2+:ADDR_W-MASK_REC_LOG2];
 
   wire seq_is_part = (seq_type == JOB_PARTITION);
   wire seq_is_merge = (seq_type == JOB_MERGE);
+  wire seq_is_tree = (seq_tsize != {TSIZE_W{1'b0}});
 
   // Page shift is 4 to 6 and the head-dimension shift 6 to 8.
   wire [2:0] seq_page_shift = 3'd4 + {1'b0, seq_ps};
@@ -158,6 +160,8 @@ module hh_seq #(
   reg [2*TOKENS_W-1:0] seq_rows_s1;  // T * G
   reg [J_KVHEADS_W-1:0] seq_kvm1_s1;
   reg [PART_W-1:0] seq_pcm1_s1;
+  reg seq_tree_s1;
+  reg [POS_W-1:0] seq_prefix_s1;  // first tree key, LENGTH - N
 
   always @(posedge clk) begin
     seq_token_s1 <= seq_row_token;
@@ -171,6 +175,8 @@ module hh_seq #(
     seq_rows_s1 <= seq_tokens * seq_group;
     seq_kvm1_s1 <= seq_kvheads - 1'b1;
     seq_pcm1_s1 <= seq_part_count - 1'b1;
+    seq_tree_s1 <= seq_is_tree;
+    seq_prefix_s1 <= seq_len - {{(POS_W - TSIZE_W) {1'b0}}, seq_tsize};
   end
 
   // JOB SETUP S2
@@ -184,12 +190,27 @@ module hh_seq #(
   reg [KEY_W-1:0] seq_step_s2;  // keys per partition
   reg [19:0] seq_rowstride_s2;  // bytes of one row group of queries
   reg [R_PSTRIDE_W-1:0] seq_pstride_s2;
+  reg seq_tree_s2;
+  reg [POS_W-1:0] seq_tree_prefix_s2;
+  reg [POS_W-1:0] seq_tree_window_s2;
+  reg [ADDR_W-1:0] seq_tree_maddr_s2;
 
+  // A tree job's first node is QPOS - PREFIX, below 64, and its record is 512-byte
+  // aligned, so the node's bitmap address needs no adder.
+  wire [NODE_W-1:0] seq_node = seq_qpos[NODE_W-1:0] - seq_prefix_s1[NODE_W-1:0];
+
+  // Every row of a tree job takes its lower bound from PREFIX.
   always @(posedge clk) begin
     for (i = 0; i < NUM_ROWS; i = i + 1) begin
-      seq_pos_s2[i*POS_W+:POS_W] <= seq_qpos + {{(POS_W-TOKENS_W){1'b0}},
-                                                  seq_token_s1[i*TOKENS_W+:TOKENS_W]};
+      seq_pos_s2[i*POS_W+:POS_W] <= seq_tree_s1 ? seq_prefix_s1
+          : seq_qpos + {{(POS_W - TOKENS_W) {1'b0}}, seq_token_s1[i*TOKENS_W+:TOKENS_W]};
     end
+    seq_tree_s2 <= seq_tree_s1;
+    seq_tree_prefix_s2 <= seq_tree_s1 ? seq_prefix_s1 : POS_ZERO;
+    seq_tree_window_s2 <= seq_tree_s1 ? seq_window : POS_ZERO;
+    seq_tree_maddr_s2 <= seq_tree_s1
+        ? {seq_mrec, seq_node, {MASK_WORD_LOG2{1'b0}}}
+        : {ADDR_W{1'b0}};
     seq_active_s2 <= seq_active_s1;
     seq_wm1_s2 <= seq_wm1_s1;
     seq_win_on_s2 <= seq_win_on_s1;
@@ -217,7 +238,8 @@ module hh_seq #(
       seq_lo_raw_s3[i*(POS_W+1)+:POS_W+1] <= seq_win_on_s2
           ? ({1'b0, seq_pos_s2[i*POS_W+:POS_W]} - {1'b0, seq_wm1_s2})
           : {(POS_W + 1) {1'b0}};
-      seq_hi_s3[i*POS_W+:POS_W] <= (seq_pos_s2[i*POS_W+:POS_W] < seq_lenm1_s2)
+      seq_hi_s3[i*POS_W+:POS_W] <=
+          (!seq_tree_s2 && (seq_pos_s2[i*POS_W+:POS_W] < seq_lenm1_s2))
           ? seq_pos_s2[i*POS_W+:POS_W] : seq_lenm1_s2;
     end
     seq_active_s3 <= seq_active_s2;
@@ -588,6 +610,11 @@ module hh_seq #(
     seq_rec[R_OADDR_LSB+:ADDR_W] = seq_oaddr_s11;
     seq_rec[R_AUX_LSB+:ADDR_W] = seq_aux_s11;
     seq_rec[R_PSTRIDE_LSB+:R_PSTRIDE_W] = seq_pstride_s2;
+    seq_rec[R_TREE_BIT] = seq_tree_s2;
+    seq_rec[R_TSIZE_LSB+:TSIZE_W] = seq_tsize;
+    seq_rec[R_PREFIX_LSB+:POS_W] = seq_tree_prefix_s2;
+    seq_rec[R_WINDOW_LSB+:POS_W] = seq_tree_window_s2;
+    seq_rec[R_MADDR_LSB+:ADDR_W] = seq_tree_maddr_s2;
   end
 
   // WALK REQUEST

@@ -418,7 +418,9 @@ module hh_top #(
   );
 
   // COMMAND AND REGISTERS
-  hh_cmd u_cmd (
+  hh_cmd #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_cmd (
       .clk               (clk),
       .rst_n             (rst_n_sync),
       .axl_awvalid       (axl_awvalid),
@@ -661,8 +663,7 @@ module hh_top #(
 
   // SEQUENCER
   hh_seq #(
-      .NUM_ROWS (NUM_ROWS),
-      .DOT_WIDTH(DOT_WIDTH)
+      .NUM_ROWS(NUM_ROWS)
   ) u_seq (
       .clk                (clk),
       .rst_n              (rst_n_sync),
