@@ -1,5 +1,8 @@
-// Bound checker of the hh_cmd handshakes, port modes, tag order, faults and ring bounds.
-module hh_cmd_chk (
+// Bound checker of the hh_cmd handshakes, port modes, tag order, faults, ring bounds and parse.
+module hh_cmd_chk #(
+    parameter NUM_ROWS = 8,
+    parameter JOB_BITS = 1  // JOB_W of the bound unit
+) (
     input logic clk,
     input logic rst_n,
 
@@ -68,12 +71,22 @@ module hh_cmd_chk (
     input logic desc_room,
     input logic [2:0] desc_count,
     input logic [47:0] regs_dring_base,
-    input logic [47:0] regs_cring_base
+    input logic [47:0] regs_cring_base,
+    input logic regs_enable,
+    input logic [47:0] regs_mask_base,
+    input logic dispatch,
+    input logic [JOB_BITS-1:0] parse_job,
+    input logic [7:0] parse_code,
+    input logic [7:0] parse_subcode
 );
 
-  localparam logic [1:0] PORT_OFF = 2'd0;
-  localparam logic [1:0] PORT_QUIET = 2'd1;
-  localparam logic [1:0] PORT_LIVE = 2'd2;
+  `include "hh_defs.vh"
+  `include "hh_desc.vh"
+  `include "hh_stream.vh"
+
+  if (JOB_BITS != JOB_W) begin : g_job_width
+    $error("hh_cmd_chk: job record width differs from hh_stream.vh");
+  end
 
   // NOTHING ACCEPTED IN RESET
   // Sampled on the clock while reset is held, so no disable here.
@@ -241,9 +254,62 @@ module hh_cmd_chk (
   a_quiesce_no_fetch :
   assert property (regs_quiesce && !cmd_m_arvalid |=> !cmd_m_arvalid);
 
+  // TREE-MASK TABLE BASE
+  // MASK_BASE changes only by a write taken while idle and disabled, so it is
+  // stable under every job in flight.
+  a_mask_base_idle_only :
+  assert property (regs_mask_base != $past(regs_mask_base) |->
+                   $past(sts_idle) && $past(!regs_enable));
+
+  // PARSED JOBS
+  wire [TSIZE_W-1:0] job_tsize = parse_job[J_TSIZE_LSB+:TSIZE_W];
+  wire [JOB_TYPE_W-1:0] job_type = parse_job[J_TYPE_LSB+:JOB_TYPE_W];
+  wire [ADDR_W:0] job_mrec = {1'b0, parse_job[J_MADDR_LSB+:ADDR_W]} - {1'b0, regs_mask_base};
+
+  a_reject_has_code :
+  assert property (dispatch |-> parse_job[J_REJECT_BIT] == (parse_code != ERR_NONE));
+  a_subcode_malformed :
+  assert property (dispatch |-> (parse_subcode != MAL_NONE) == (parse_code == ERR_DESC_MALFORMED));
+  a_subcode_known :
+  assert property (dispatch |-> parse_subcode <= MAL_TREE_RANGE);
+  a_tree_job_type :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0) |->
+                   ((job_type == JOB_PREFILL) || (job_type == JOB_PARTITION)) &&
+                   (job_tsize <= TSIZE_W'(TREE_MAX)));
+  a_tree_job_record :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0) |->
+                   !job_mrec[ADDR_W] && (job_mrec[MASK_REC_LOG2-1:0] == '0) &&
+                   (job_mrec[ADDR_W-1:MASK_REC_LOG2] < (1 << D_TINDEX_W)));
+  a_plain_job_record :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize == '0) |->
+                   parse_job[J_MADDR_LSB+:ADDR_W] == '0);
+
+  // PARSE AND ERROR COVERAGE
+  // Completion word 0 holds the code in [31:24] and word 1 the sub-code in [7:0].
+  wire cmpl_beat = cmd_m_wvalid && mp_cmd_wready;
+  wire [CODE_W-1:0] cmpl_code = cmd_m_wdata[C_CODE_LSB+:CODE_W];
+  wire [SUBCODE_W-1:0] cmpl_subcode = cmd_m_wdata[C_SUBCODE_LSB+:SUBCODE_W];
+
+  genvar sub;
+  generate
+    for (sub = MAL_TREE_SIZE; sub <= MAL_TREE_RANGE; sub++) begin : g_tree_check
+      c_tree_check :
+      cover property (cmpl_beat && (cmpl_code == ERR_DESC_MALFORMED) &&
+                      (cmpl_subcode == SUBCODE_W'(sub)));
+    end
+  endgenerate
+
+  c_mask_read :
+  cover property (cmpl_beat && (cmpl_code == ERR_MASK_READ));
+  c_tree_job :
+  cover property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0));
+
 endmodule
 
-bind hh_cmd hh_cmd_chk u_chk (
+bind hh_cmd hh_cmd_chk #(
+    .NUM_ROWS(NUM_ROWS),
+    .JOB_BITS(JOB_W)
+) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .axl_awvalid    (axl_awvalid),
@@ -307,5 +373,11 @@ bind hh_cmd hh_cmd_chk u_chk (
     .desc_room      (u_fetch.fifo_in_ready),
     .desc_count     (u_fetch.fifo_count),
     .regs_dring_base(regs_dring_base),
-    .regs_cring_base(regs_cring_base)
+    .regs_cring_base(regs_cring_base),
+    .regs_enable    (regs_enable),
+    .regs_mask_base (regs_mask_base),
+    .dispatch       (u_jobs.dispatch),
+    .parse_job      (parse_job),
+    .parse_code     (parse_code),
+    .parse_subcode  (parse_subcode)
 );

@@ -1,4 +1,4 @@
-// Bound assertions of hh_seq: atomic pass pushes, FIFO discipline and job framing.
+// Bound assertions of hh_seq: atomic pass pushes, FIFO discipline, job framing and pass records.
 module hh_seq_chk #(
     parameter NUM_ROWS = 8
 ) (
@@ -176,7 +176,196 @@ module hh_seq_chk #(
   a_rows_inside :
   assert property (@(posedge clk) disable iff (!rst_n) seq_pass_push |-> rows_inside);
 
+  // PASS RECORDS
+  // Each pass is checked against the job as hh_cmd handed it over, with the
+  // layouts of the interface specification recomputed here.
+  localparam int KEY_BITS = 64;
+  typedef logic [KEY_BITS-1:0] key_t;
+
+  logic [JOB_W-1:0] job_q;
+  logic [KVH_W:0] exp_kvidx_q;
+  logic [PART_W:0] exp_part_q;
+
+  always_ff @(posedge clk) begin
+    if (job_take) job_q <= cmd_job;
+  end
+
+  wire [JOB_TYPE_W-1:0] job_type = job_q[J_TYPE_LSB+:JOB_TYPE_W];
+  wire job_is_part = (job_type == JOB_PARTITION);
+  wire job_is_merge = (job_type == JOB_MERGE);
+  wire [TSIZE_W-1:0] job_tsize = job_q[J_TSIZE_LSB+:TSIZE_W];
+  wire job_is_tree = (job_tsize != '0);
+  wire [J_KVHEADS_W-1:0] job_kvheads = job_q[J_KVHEADS_LSB+:J_KVHEADS_W];
+  wire [PART_W-1:0] job_part_first = job_q[J_PART_FIRST_LSB+:PART_W];
+  wire [PART_W-1:0] job_part_count = job_q[J_PART_COUNT_LSB+:PART_W];
+  wire [POS_W-1:0] job_len = job_q[J_LEN_LSB+:POS_W];
+  wire [POS_W-1:0] job_qpos = job_q[J_QPOS_LSB+:POS_W];
+  wire [POS_W-1:0] job_window = job_q[J_WINDOW_LSB+:POS_W];
+  wire [TOKENS_W-1:0] job_tokens = job_q[J_TOKENS_LSB+:TOKENS_W];
+  wire [GROUP_W-1:0] job_group = job_q[J_GROUP_LSB+:GROUP_W];
+
+  key_t dim;
+  key_t page_size;
+  key_t rows;
+  key_t row_bytes;
+  key_t ps_bytes;
+  key_t prefix;
+  key_t tree_lo;
+  key_t pass_lo;
+  key_t pass_hi;
+  key_t kvidx;
+  key_t part;
+  logic [NUM_ROWS-1:0] exp_rows;
+  logic exp_last;
+
+  always_comb begin
+    dim = key_t'(64) << job_q[J_HD_LSB+:HD_W];
+    page_size = key_t'(16) << job_q[J_PS_LSB+:PS_W];
+    rows = key_t'(job_tokens) * key_t'(job_group);
+    row_bytes = rows * 2 * dim;
+    ps_bytes = 8 * (32 + 4 * dim);
+    kvidx = key_t'(seq_rec[R_KVIDX_LSB+:KVH_W]);
+    part = key_t'(seq_rec[R_PART_LSB+:PART_W]);
+    for (int r = 0; r < NUM_ROWS; r++) exp_rows[r] = (key_t'(r) < rows);
+    exp_last = (exp_kvidx_q == KVH_W'(job_kvheads - 1)) &&
+        (!job_is_part || (exp_part_q == (PART_W + 1)'(job_part_first) + job_part_count - 1));
+
+    // Tree pass bounds, clipped to the partition
+    prefix = key_t'(job_len) - key_t'(job_tsize);
+    tree_lo = ((job_window != '0) && (prefix + 1 > key_t'(job_window))) ?
+        prefix + 1 - key_t'(job_window) : '0;
+    pass_lo = tree_lo;
+    pass_hi = key_t'(job_len) - 1;
+    if (job_is_part) begin
+      if (part * key_t'(job_q[J_PART_PAGES_LSB+:PART_W]) * page_size > pass_lo)
+        pass_lo = part * key_t'(job_q[J_PART_PAGES_LSB+:PART_W]) * page_size;
+      if ((part + 1) * key_t'(job_q[J_PART_PAGES_LSB+:PART_W]) * page_size - 1 < pass_hi)
+        pass_hi = (part + 1) * key_t'(job_q[J_PART_PAGES_LSB+:PART_W]) * page_size - 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_kvidx_q <= '0;
+      exp_part_q  <= '0;
+    end else if (job_take) begin
+      exp_kvidx_q <= '0;
+      exp_part_q  <= (PART_W + 1)'(cmd_job[J_PART_FIRST_LSB+:PART_W]);
+    end else if (seq_pass_push) begin
+      if (!job_is_part ||
+          (exp_part_q == (PART_W + 1)'(job_part_first) + job_part_count - 1)) begin
+        exp_kvidx_q <= exp_kvidx_q + 1'b1;
+        exp_part_q  <= (PART_W + 1)'(job_part_first);
+      end else begin
+        exp_part_q <= exp_part_q + 1'b1;
+      end
+    end
+  end
+
+  a_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> (seq_rec[R_KVIDX_LSB+:KVH_W] == exp_kvidx_q[KVH_W-1:0]) &&
+      (seq_rec[R_PART_LSB+:PART_W] == exp_part_q[PART_W-1:0]));
+
+  a_pass_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> (seq_rec[R_LAST_BIT] == exp_last) || cmd_abort[seq_tag]);
+
+  a_pass_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> seq_rec[R_ROWS_LSB+:NUM_ROWS] == exp_rows);
+
+  a_pass_qaddr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> seq_rec[R_QADDR_LSB+:ADDR_W] ==
+      ADDR_W'(key_t'(job_q[J_Q_ADDR_LSB+:ADDR_W]) + kvidx * row_bytes));
+
+  a_pass_oaddr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> seq_rec[R_OADDR_LSB+:ADDR_W] == ADDR_W'(key_t'(job_q[J_OUT_ADDR_LSB+:ADDR_W]) +
+      (job_is_part ? (part * key_t'(job_kvheads) + kvidx) * ps_bytes : kvidx * row_bytes)));
+
+  a_pass_merge_aux :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_merge |-> seq_rec[R_AUX_LSB+:ADDR_W] ==
+      ADDR_W'(key_t'(job_q[J_AUX_ADDR_LSB+:ADDR_W]) +
+      (part * key_t'(job_kvheads) + kvidx) * ps_bytes));
+
+  a_pass_pstride :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> seq_rec[R_PSTRIDE_LSB+:R_PSTRIDE_W] ==
+      R_PSTRIDE_W'(key_t'(job_kvheads) * ps_bytes));
+
+  // TREE PASSES
+  logic tree_rows_equal;
+  logic tree_rows_bounds;
+
+  always_comb begin
+    tree_rows_equal  = 1'b1;
+    tree_rows_bounds = 1'b1;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (seq_rec[R_ROWS_LSB+r]) begin
+        if ((seq_rec[R_LO_LSB+r*POS_W+:POS_W] != seq_rec[R_LO_LSB+:POS_W]) ||
+            (seq_rec[R_HI_LSB+r*POS_W+:POS_W] != seq_rec[R_HI_LSB+:POS_W])) begin
+          tree_rows_equal = 1'b0;
+        end
+        if ((pass_lo <= pass_hi) ?
+            ((key_t'(seq_rec[R_LO_LSB+r*POS_W+:POS_W]) != pass_lo) ||
+             (key_t'(seq_rec[R_HI_LSB+r*POS_W+:POS_W]) != pass_hi)) :
+            (seq_rec[R_LO_LSB+r*POS_W+:POS_W] <= seq_rec[R_HI_LSB+r*POS_W+:POS_W])) begin
+          tree_rows_bounds = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_tree_job_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_tree |->
+      ((job_type == JOB_PREFILL) || job_is_part) && (job_tsize <= TSIZE_W'(TREE_MAX)) &&
+      (job_q[J_MADDR_LSB+:MASK_REC_LOG2] == '0) && (key_t'(job_qpos) >= prefix) &&
+      (key_t'(job_qpos) + key_t'(job_tokens) <= key_t'(job_len)) &&
+      ((job_window == '0) || (job_window > POS_W'(TREE_MAX))));
+
+  a_tree_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_tree |->
+      seq_rec[R_TREE_BIT] && (seq_rec[R_TSIZE_LSB+:TSIZE_W] == job_tsize) &&
+      (key_t'(seq_rec[R_PREFIX_LSB+:POS_W]) == prefix) &&
+      (seq_rec[R_WINDOW_LSB+:POS_W] == job_window) &&
+      (seq_rec[R_MADDR_LSB+:ADDR_W] == ADDR_W'(key_t'(job_q[J_MADDR_LSB+:ADDR_W]) +
+      8 * (key_t'(job_qpos) - prefix))));
+
+  a_tree_rows_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && seq_rec[R_TREE_BIT] |-> tree_rows_equal);
+
+  a_tree_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_tree |-> tree_rows_bounds &&
+      (seq_rec[R_EMPTY_BIT] == (pass_lo > pass_hi)) &&
+      (seq_rec[R_EMPTY_BIT] || ((key_t'(seq_rec[R_KFIRST_LSB+:POS_W]) == pass_lo) &&
+      (key_t'(seq_rec[R_KLAST_LSB+:POS_W]) == pass_hi))));
+
+  a_plain_fields_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && !job_is_tree |-> !seq_rec[R_TREE_BIT] &&
+      (seq_rec[R_TSIZE_LSB+:TSIZE_W] == '0) && (seq_rec[R_PREFIX_LSB+:POS_W] == '0) &&
+      (seq_rec[R_WINDOW_LSB+:POS_W] == '0) && (seq_rec[R_MADDR_LSB+:ADDR_W] == '0));
+
   // COVERAGE
+  c_tree_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && seq_rec[R_TREE_BIT] && !seq_rec[R_EMPTY_BIT]);
+
+  c_tree_pass_tokens :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && seq_rec[R_TREE_BIT] && (seq_rec[R_TOKENS_LSB+:TOKENS_W] > 4'd1));
+
+  c_merge_tokens :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_merge && (job_tokens > 4'd1));
+
   c_pass_waits :
   cover property (@(posedge clk) disable iff (!rst_n)
     !seq_pass_push && !seq_rec_room ##1 seq_pass_push);
