@@ -30,6 +30,9 @@ DESC_FIELDS = {
     "smscale": (P["D_SMSCALE_LSB"], P["FP32_W"]),
     "kvfirst": (P["D_KVFIRST_LSB"], P["KVH_W"]),
     "rsvd7": (P["D_RSVD7_LSB"], P["D_RSVD7_W"]),
+    "tsize": (P["D_TSIZE_LSB"], P["D_TSIZE_W"]),
+    "rsvd7b": (P["D_RSVD7B_BIT"], 1),
+    "tindex": (P["D_TINDEX_LSB"], P["D_TINDEX_W"]),
     "bt_addr": (P["D_BT_ADDR_LSB"], P["D_ADDR_FIELD_W"]),
     "q_addr": (P["D_Q_ADDR_LSB"], P["D_ADDR_FIELD_W"]),
     "out_addr": (P["D_OUT_ADDR_LSB"], P["D_ADDR_FIELD_W"]),
@@ -92,6 +95,9 @@ class Descriptor:
     smscale: int = 0x3F800000
     kvfirst: int = 0
     rsvd7: int = 0
+    tsize: int = 0
+    rsvd7b: int = 0
+    tindex: int = 0
     bt_addr: int = 0
     q_addr: int = 0
     out_addr: int = 0

@@ -10,6 +10,10 @@ from hh_params import P
 NUM_ROWS = 8
 ADDR_LIMIT = 1 << 48
 MAX_KV_HEADS = 64
+VERSION = P["HH_VERSION_VALUE"]
+MASK_RECORD = 1 << P["MASK_REC_LOG2"]
+MASK_WORD_BYTES = P["MASK_WORD_W"] // 8
+BASE_ALIGN = 4096
 
 JOB_DECODE = P["JOB_DECODE"]
 JOB_PREFILL = P["JOB_PREFILL"]
@@ -33,13 +37,15 @@ class Regs:
     vscale_base: int = 0
     scale_stride: int = 0
     wdog_limit: int = 0
+    mask_base: int = 0
 
     def writes(self):
         pairs = []
         for name, value in (("DRING_BASE", self.dring_base), ("CRING_BASE", self.cring_base),
                             ("KPOOL_BASE", self.kpool_base), ("VPOOL_BASE", self.vpool_base),
                             ("KSCALE_BASE", self.kscale_base),
-                            ("VSCALE_BASE", self.vscale_base)):
+                            ("VSCALE_BASE", self.vscale_base),
+                            ("MASK_BASE", self.mask_base)):
             pairs.append((P[f"REG_{name}_LO"], value & 0xFFFFFFFF))
             pairs.append((P[f"REG_{name}_HI"], value >> 32))
         pairs += [(P["REG_DRING_SIZE"], self.dring_log2), (P["REG_CRING_SIZE"], self.cring_log2),
@@ -49,8 +55,17 @@ class Regs:
                   (P["REG_WDOG_LIMIT"], self.wdog_limit)]
         return pairs
 
+    @property
+    def mask_table(self):
+        """MASK_BASE as the engine reads it: 48 bits, the low 12 bits zero."""
+        return self.mask_base & (ADDR_LIMIT - BASE_ALIGN)
+
 
 # PARSE CHECKS
+
+
+def is_tree(desc):
+    return desc.opcode in (JOB_PREFILL, JOB_PARTITION) and desc.tsize != 0
 
 
 def element_bytes(desc):
@@ -75,15 +90,16 @@ def parse_check(desc, regs):
         return P["MAL_PAGE_SIZE"]
     if desc.group == 0 or desc.group > 8:
         return P["MAL_GROUP"]
-    if desc.tokens == 0 or desc.tokens > 8 // desc.group or (op != JOB_PREFILL
-                                                            and desc.tokens != 1):
+    tree = is_tree(desc)
+    single = op == JOB_DECODE or (op == JOB_PARTITION and not tree)
+    if desc.tokens == 0 or desc.tokens > 8 // desc.group or (single and desc.tokens != 1):
         return P["MAL_TOKENS"]
     kvfirst = 0 if merge else desc.kvfirst
     if desc.kvheads == 0 or desc.kvheads > MAX_KV_HEADS or kvfirst + desc.kvheads > MAX_KV_HEADS:
         return P["MAL_KV_HEADS"]
     if op == JOB_PREFILL and desc.length == 0:
         return P["MAL_LENGTH"]
-    if op == JOB_PREFILL:
+    if op == JOB_PREFILL or tree:
         if desc.qpos + desc.tokens > desc.length:
             return P["MAL_POSITION"]
     elif not merge and desc.qpos != 0:
@@ -125,8 +141,22 @@ def parse_check(desc, regs):
             return P["MAL_SLICE_STRIDE"]
         if desc.smode == P["SMODE_TOKEN"] and heads * desc.page_size * 4 > regs.scale_stride:
             return P["MAL_SCALE_STRIDE"]
-    if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd2 or desc.rsvd3 or desc.rsvd7:
+    if (desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd2 or desc.rsvd3 or desc.rsvd7
+            or desc.rsvd7b):
         return P["MAL_RESERVED"]
+    if desc.tsize > P["TREE_MAX"]:
+        return P["MAL_TREE_SIZE"]
+    if desc.tsize and op in (JOB_DECODE, JOB_MERGE):
+        return P["MAL_TREE_JOB"]
+    if tree:
+        if desc.tsize > desc.length:
+            return P["MAL_TREE_LENGTH"]
+        if desc.qpos + desc.tsize < desc.length:
+            return P["MAL_TREE_POSITION"]
+        if 1 <= desc.window <= P["TREE_MAX"]:
+            return P["MAL_TREE_WINDOW"]
+        if regs.mask_table + MASK_RECORD * (desc.tindex + 1) > ADDR_LIMIT:
+            return P["MAL_TREE_RANGE"]
     return 0
 
 

@@ -35,8 +35,8 @@ def test_descriptor_fields_sit_at_include_positions():
     desc = Descriptor(opcode=3, dtype=2, smode=1, hd=2, ps=1, fence=1, group=5, tokens=1,
                       kvheads=64, length=0xABCDEF, qpos=0x123456, window=0x654321,
                       part_pages=0x1234, part_count=0x5678, part_first=0x9ABC,
-                      user_tag=0xDEF0, smscale=0x3E000000, kvfirst=0x2A,
-                      bt_addr=0x1234_5678_9AC0, q_addr=0xFFFF_FFFF_FE00,
+                      user_tag=0xDEF0, smscale=0x3E000000, kvfirst=0x2A, tsize=0x55,
+                      tindex=0xC3A5, bt_addr=0x1234_5678_9AC0, q_addr=0xFFFF_FFFF_FE00,
                       out_addr=0x8000_0000_0020, aux_addr=0x20)
     data = desc.pack()
     assert data.size == 64
@@ -57,11 +57,35 @@ def test_descriptor_fields_sit_at_include_positions():
     assert bits_at(data, 176, 16) == 0xDEF0
     assert bits_at(data, 192, 32) == 0x3E000000
     assert bits_at(data, 224, 6) == 0x2A
+    assert bits_at(data, 230, 2) == 0
+    assert bits_at(data, 232, 7) == 0x55
+    assert bits_at(data, 239, 1) == 0
+    assert bits_at(data, 240, 16) == 0xC3A5
     assert bits_at(data, 256, 64) == 0x1234_5678_9AC0
     assert bits_at(data, 320, 64) == 0xFFFF_FFFF_FE00
     assert bits_at(data, 384, 64) == 0x8000_0000_0020
     assert bits_at(data, 448, 64) == 0x20
     assert Descriptor.unpack(data) == desc
+
+
+def test_reserved_bits_of_word_7():
+    base = int.from_bytes(bytes(Descriptor().pack()), "little")
+    for name, lsb in (("rsvd7", 230), ("rsvd7b", 239)):
+        data = Descriptor(**{name: 1}).pack()
+        assert int.from_bytes(bytes(data), "little") ^ base == 1 << lsb
+    assert Descriptor(rsvd7=3).pack()[28] == 0xC0
+    assert Descriptor(rsvd7b=1).pack()[29] == 0x80
+    assert Descriptor(tsize=0x7F).pack()[29] == 0x7F
+    assert bytes(Descriptor(tindex=0xFFFF).pack()[30:32]) == b"\xff\xff"
+
+
+def test_mask_base_registers_and_version():
+    regs = model.Regs(mask_base=0xBEEF_1234_5000)
+    writes = dict(regs.writes())
+    assert writes[0x098] == 0x1234_5000 and writes[0x09C] == 0xBEEF
+    assert model.Regs().mask_base == 0 and dict(model.Regs().writes())[0x098] == 0
+    assert model.Regs(mask_base=0x1_0000_0000_0FFF).mask_table == 0
+    assert model.VERSION == 0x0001_0001
 
 
 def test_completion_entry_fields():
@@ -186,7 +210,8 @@ MALFORMED = [
     ("MAL_SCALE_STRIDE", dict(smode=2, kvfirst=3, kvheads=2)),
     ("MAL_RESERVED", dict(rsvd0=1)), ("MAL_RESERVED", dict(rsvd0b=1)),
     ("MAL_RESERVED", dict(rsvd1=0x80)), ("MAL_RESERVED", dict(rsvd2=1)),
-    ("MAL_RESERVED", dict(rsvd3=1)), ("MAL_RESERVED", dict(rsvd7=1 << 25)),
+    ("MAL_RESERVED", dict(rsvd3=1)), ("MAL_RESERVED", dict(rsvd7=2)),
+    ("MAL_RESERVED", dict(rsvd7b=1)),
 ]
 
 
