@@ -14,6 +14,7 @@ VERSION = P["HH_VERSION_VALUE"]
 MASK_RECORD = 1 << P["MASK_REC_LOG2"]
 MASK_WORD_BYTES = P["MASK_WORD_W"] // 8
 BASE_ALIGN = 4096
+BEAT_BYTES = P["M_BEAT_BYTES"]
 
 JOB_DECODE = P["JOB_DECODE"]
 JOB_PREFILL = P["JOB_PREFILL"]
@@ -179,9 +180,20 @@ class Pass:
         return self.kfirst > self.klast
 
 
+def tree_prefix(desc):
+    return desc.length - desc.tsize
+
+
 def row_bounds(desc):
     rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
     token = np.arange(NUM_ROWS) // max(desc.group, 1)
+    if is_tree(desc):
+        # Every row of a tree job shares the bounds of the whole tree
+        prefix = tree_prefix(desc)
+        lo = max(0, prefix - desc.window + 1) if desc.window else 0
+        lo = np.where(rows, lo, 1).astype(np.int64)
+        hi = np.where(rows, desc.length - 1, 0).astype(np.int64)
+        return rows, lo, hi
     if desc.opcode == JOB_PREFILL:
         position = desc.qpos + token
     else:
@@ -226,6 +238,56 @@ def needed_pages(desc, job_pass):
     return sorted(needed)
 
 
+# TREE MASKS
+
+
+def tree_nodes(desc):
+    """Node of each row of a tree job."""
+    token = np.arange(NUM_ROWS) // max(desc.group, 1)
+    return desc.qpos - tree_prefix(desc) + token
+
+
+def mask_word_addr(desc, regs, node):
+    return regs.mask_table + MASK_RECORD * desc.tindex + MASK_WORD_BYTES * node
+
+
+def mask_burst(desc, regs):
+    """First and last byte of the beats that hold the bitmap words of a tree pass."""
+    first = mask_word_addr(desc, regs, desc.qpos - tree_prefix(desc))
+    last = first + MASK_WORD_BYTES * desc.tokens - 1
+    return first - first % BEAT_BYTES, last - last % BEAT_BYTES + BEAT_BYTES - 1
+
+
+def tree_bitmaps(desc, regs, mem):
+    """Bitmap of each active row of a tree job, bits at or above TREE_SIZE cleared."""
+    keep = (1 << desc.tsize) - 1
+    rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
+    words = [int(mem.read(mask_word_addr(desc, regs, int(node)), MASK_WORD_BYTES)
+                 .view("<u8")[0]) & keep if active else 0
+             for node, active in zip(tree_nodes(desc), rows)]
+    return np.array(words, dtype=np.uint64)
+
+
+def attend_matrix(desc, job_pass, bitmaps=None):
+    """[rows, keys kfirst to klast]: row r attends key j."""
+    positions = np.arange(job_pass.kfirst, job_pass.klast + 1)
+    attend = (job_pass.rows[:, None] & (positions[None, :] >= job_pass.lo[:, None])
+              & (positions[None, :] <= job_pass.hi[:, None]))
+    if not is_tree(desc):
+        return attend
+    prefix = tree_prefix(desc)
+    counts = np.array([bin(int(word)).count("1") for word in bitmaps])
+    counts = np.maximum(counts, 1)
+    if desc.window:
+        row_lo = np.maximum(0, prefix + counts - desc.window)
+    else:
+        row_lo = np.zeros(NUM_ROWS, np.int64)
+    member = np.clip(positions - prefix, 0, P["TREE_MAX"] - 1).astype(np.uint64)
+    named = ((bitmaps[:, None] >> member[None, :]) & np.uint64(1)) == 1
+    in_tree = (positions >= prefix)[None, :]
+    return attend & (positions[None, :] >= row_lo[:, None]) & (~in_tree | named)
+
+
 # ADDRESSES
 
 
@@ -267,6 +329,8 @@ class JobResult:
     reads: list = dataclasses.field(default_factory=list)  # (code, first byte, last byte)
     write_ranges: list = dataclasses.field(default_factory=list)  # (first byte, last byte)
     rows: list = dataclasses.field(default_factory=list)  # per pass: RowState of the rows
+    codes: tuple = ()  # every code the job may end with, when faults race
+    unordered: list = dataclasses.field(default_factory=list)  # per tree pass, see run_job
 
     def completion(self):
         error = int(self.code != 0)
@@ -275,11 +339,20 @@ class JobResult:
                                 code=self.code, subcode=self.subcode,
                                 dindex=self.dindex & 0xFFFF)
         mask = 0xFFFFFFFF
+        if len(self.codes) > 1:
+            # Byte 3 holds only CODE, and more than one code is correct
+            mask &= ~(1 << 3)
         if self.code:
             # NONFINITE of a job that ends with an error code is not specified, and it
             # shares byte 2 with ERROR, which JOBS_FAILED covers.
             mask &= ~(1 << 2)
         return entry, mask
+
+
+def _hit(item, faults, kind):
+    first, last = item[-2], item[-1]
+    return any(fault_kind == kind and first <= hi and lo <= last
+               for lo, hi, fault_kind in faults)
 
 
 def _overlaps(ranges, faults, kind):
@@ -301,7 +374,9 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
 
     faults lists (first byte, last byte, "R" or "W") ranges answered with an error. A job
     keeps the first fault it sees, which the model cannot time, so with several faults the
-    lowest code is returned and the caller must make sure that it is also the first.
+    lowest code is returned and the caller must make sure that it is also the first. Where
+    the order is not specified, codes lists every code the job may end with, and the
+    completion mask leaves CODE unchecked.
     """
     desc = Descriptor.unpack(desc_bytes)
     result = JobResult(dindex=dindex, desc=desc)
@@ -330,8 +405,17 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
         codes.append(P["ERR_OUT_WRITE"])
     if codes:
         result.code = min(codes)
+        result.codes = (result.code,)
         result.nonfinite = False
         result.writes = []
+
+        # A tree pass's bitmap burst and its query and scale-table reads may go in either
+        # order, so with faults on both the first response decides between the codes
+        if result.code == P["ERR_Q_READ"]:
+            for query_reads, mask_read in result.unordered:
+                if (_hit(result.reads[mask_read], faults, "R")
+                        and any(_hit(result.reads[i], faults, "R") for i in query_reads)):
+                    result.codes = (P["ERR_Q_READ"], P["ERR_MASK_READ"])
     return result
 
 
@@ -394,11 +478,17 @@ def _pass_keys(desc, regs, mem, job_pass, result):
 def _run_attention(desc, regs, mem, result):
     d = desc.head_dim
     for job_pass in job_passes(desc):
-        rows = job_pass.rows
         state = arith.empty_state(NUM_ROWS, d)
         if not job_pass.empty:
+            first_read = len(result.reads)
             queries = _queries(desc, mem, job_pass, result)
             head_scales = _head_scales(desc, mem, job_pass.head, result)
+            bitmaps = None
+            if is_tree(desc):
+                query_reads = list(range(first_read, len(result.reads)))
+                result.unordered.append((query_reads, len(result.reads)))
+                result.reads.append((P["ERR_MASK_READ"], *mask_burst(desc, regs)))
+                bitmaps = tree_bitmaps(desc, regs, mem)
             keys, cut = _pass_keys(desc, regs, mem, job_pass, result)
             if cut is not None:
                 result.code = P["ERR_BT_OUT_OF_POOL"]
@@ -410,9 +500,7 @@ def _run_attention(desc, regs, mem, result):
             elif desc.smode == P["SMODE_NONE"]:
                 k_scale[:] = P["FP32_ONE"]
                 v_scale[:] = P["FP32_ONE"]
-            positions = np.arange(job_pass.kfirst, job_pass.klast + 1)
-            attend = (rows[:, None] & (positions[None, :] >= job_pass.lo[:, None])
-                      & (positions[None, :] <= job_pass.hi[:, None]))
+            attend = attend_matrix(desc, job_pass, bitmaps)
             state = arith.attention_pass(queries, k_raw, v_raw, k_scale, v_scale, desc.dtype,
                                          desc.smscale, attend)
         result.rows.append((job_pass, state))
