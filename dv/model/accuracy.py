@@ -135,8 +135,8 @@ def pass_inputs(case, result, job_pass):
             v_scale[i] = fp.bits_f32(mem.read_u32(
                 model.token_scale_addr(desc, regs, regs.vscale_base, page, job_pass.head,
                                        token)))[0]
-    attend = ((positions[None, :] >= job_pass.lo[rows, None])
-              & (positions[None, :] <= job_pass.hi[rows, None]))
+    bitmaps = model.tree_bitmaps(desc, regs, mem) if model.is_tree(desc) else None
+    attend = model.attend_matrix(desc, job_pass, bitmaps)[rows]
     scale = float(fp.bits_f32(np.uint32(desc.smscale)))
     with np.errstate(invalid="ignore"):
         return rows, q, k * k_scale[:, None], v * v_scale[:, None], scale, attend
@@ -207,6 +207,68 @@ def context_case(cache, length, d, seed, spread=None, keys=None, values=None, qu
     for desc in (whole, split):
         case.submit(desc)
         case.submit(case.merge_job(desc))
+    case.run()
+    return case
+
+
+# TREE JOBS
+
+
+def random_tree(rng, nodes):
+    """Bitmaps of a random tree in which every node follows an earlier one or the prefix."""
+    words = []
+    for n in range(nodes):
+        parent = int(rng.integers(-1, n)) if n else -1
+        words.append((words[parent] if parent >= 0 else 0) | 1 << n)
+    return words
+
+
+def chain_tree(nodes):
+    return [(1 << (n + 1)) - 1 for n in range(nodes)]
+
+
+def place_tree(case, index, words):
+    """Writes record index of a tree-mask table, placing the table on first use."""
+    if not case.regs.mask_base:
+        case.regs.mask_base = case.alloc(model.MASK_RECORD * 64, 4096)
+    addr = case.regs.mask_base + model.MASK_RECORD * index
+    case.mem.write(addr, np.array(words, "<u8"))
+    return addr
+
+
+def merge_job(case, partition):
+    """The merge of a partition job, with its T."""
+    desc = case.merge_job(partition)
+    if partition.tokens > 1:
+        size = partition.kvheads * partition.tokens * partition.group * partition.head_dim * 2
+        desc.tokens = partition.tokens
+        desc.out_addr = case.guarded(size, 512)
+        case.regions[id(desc)] = (desc.out_addr, size)
+    return desc
+
+
+def tree_case(cache, d, group, spread, seed, prefix=4096, nodes=64, splits=4):
+    """A tree over a prefix, whole and split into partitions, each with its merge. The job
+    checks T = 8 / G consecutive nodes from a random first node."""
+    dtype, smode = CACHES[cache]
+    case = CaseBuilder(seed)
+    length = prefix + nodes
+    seq = case.add_sequence(length, 16, dtype, d, smode=smode)
+    place_tree(case, 1, random_tree(case.rng, nodes))
+    tokens = 8 // group
+    qpos = prefix + int(case.rng.integers(0, nodes - tokens + 1))
+    pages = -(-length // 16)
+    fields = dict(opcode=P["JOB_PARTITION"], group=group, tokens=tokens, qpos=qpos,
+                  smode=smode, smscale=1.0, tsize=nodes, tindex=1)
+    whole = case.job(seq, part_pages=pages, part_count=1, **fields)
+    split = case.job(seq, part_pages=-(-pages // splits), part_count=splits, **fields)
+    split.q_addr = whole.q_addr
+    split.aux_addr = whole.aux_addr
+    scale = int(fp.f32_bits(score_scale(case, whole, spread)))
+    whole.smscale = split.smscale = scale
+    for desc in (whole, split):
+        case.submit(desc)
+        case.submit(merge_job(case, desc))
     case.run()
     return case
 
@@ -353,6 +415,42 @@ def run_domain(configs, length, seed, jobs=1):
     return failures
 
 
+# TREE SWEEP
+
+
+def tree_configs():
+    """(cache, d, G, spread): every cache and d at G 1 and 8, the spread turning with them."""
+    spreads = (10.0, 20.0, 40.0)
+    configs = []
+    for index, (cache, d, group) in enumerate(
+            (cache, d, group) for cache in ("fp8", "int8", "bf16") for d in (128, 256)
+            for group in (1, 8)):
+        configs.append((cache, d, group, spreads[index % 3]))
+    return configs
+
+
+def tree_figures(config, seed):
+    cache, d, group, spread = config
+    errors = context_errors(tree_case(cache, d, group, spread, seed))
+    return {name: figure(values) for name, values in errors.items()}
+
+
+def run_tree(seed, jobs=1):
+    failures = 0
+    configs = tree_configs()
+    print(f"tree of 64 nodes over 4,096 keys, one KV head, T = 8 / G nodes, seed {seed}, "
+          "whole and split into four partitions, p99.9 and max per column")
+    table_header(("cache", 5), ("d", 4), ("G", 2), ("spread", 6))
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = pool.map(tree_figures, configs, [seed] * len(configs))
+        for (cache, d, group, spread), figures in zip(configs, results):
+            ok = within_target(figures)
+            failures += not ok
+            table_row(f"{cache:>5} {d:>4} {group:>2} {spread:>6g}", figures,
+                      "" if ok else "  FAIL")
+    return failures
+
+
 # EXPONENTIAL TAIL
 
 
@@ -473,11 +571,12 @@ def main(argv=None):
     parser.add_argument("--head-dim", type=int, default=128, choices=[64, 128, 256])
     parser.add_argument("--domain-length", type=int, default=16384)
     parser.add_argument("--full-domain", action="store_true",
-                        help="every cache type, d and spread at the domain length")
+                        help="every cache type, d and spread at the domain length, and "
+                        "the tree sweep")
     parser.add_argument("--jobs", type=int, default=1,
                         help="processes for the 16K domain")
     parser.add_argument("--skip", nargs="*", default=[],
-                        choices=["sweep", "domain", "tail", "directed"],
+                        choices=["sweep", "domain", "tree", "tail", "directed"],
                         help="parts to leave out")
     args = parser.parse_args(argv)
     names = {name: code for code, name in DTYPE_NAMES.items()}
@@ -486,12 +585,13 @@ def main(argv=None):
                                    args.seed, args.ordered, args.head_dim),
         "domain": lambda: run_domain(domain_configs(args.full_domain), args.domain_length,
                                      args.seed, args.jobs),
+        "tree": lambda: run_tree(args.seed, args.jobs),
         "tail": lambda: run_tail((128, 256), args.domain_length, args.seed),
         "directed": run_directed,
     }
     failures = 0
     for name, run in parts.items():
-        if name in args.skip:
+        if name in args.skip or (name == "tree" and not args.full_domain):
             continue
         start = time.monotonic()
         failures += run()
