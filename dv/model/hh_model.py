@@ -394,13 +394,10 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
     else:
         _run_attention(desc, regs, mem, result)
 
-    fault_read = _overlaps(result.reads, faults, "R")
     fault_write = _overlaps(result.write_ranges, faults, "W")
-    codes = []
+    codes = [read[0] for read in result.reads if _hit(read, faults, "R")]
     if result.code:
         codes.append(result.code)
-    if fault_read:
-        codes.append(fault_read[0])
     if fault_write:
         codes.append(P["ERR_OUT_WRITE"])
     if codes:

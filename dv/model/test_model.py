@@ -894,7 +894,8 @@ def regs_from_script(lines):
                       pool_pages=values[P["REG_POOL_PAGES"]],
                       page_stride=values[P["REG_PAGE_STRIDE"]],
                       kscale_base=wide("KSCALE_BASE"), vscale_base=wide("VSCALE_BASE"),
-                      scale_stride=values[P["REG_SCALE_STRIDE"]])
+                      scale_stride=values[P["REG_SCALE_STRIDE"]],
+                      mask_base=wide("MASK_BASE"))
 
 
 @pytest.mark.parametrize("name", ["partition", "nonfinite", "read_errors"])
@@ -1008,3 +1009,400 @@ def test_random_nonfinite_poisons_exactly_the_attending_rows(seed):
                 error = np.abs(state.o[rows][clean] - reference) / np.abs(v_clean).max()
                 assert error.max() <= accuracy.TARGET_MAX
     assert poisoned_rows > 0
+
+
+# TREE JOBS
+
+
+def tree_pair(case, seq, words, qpos, group=2, tokens=4, window=0, tindex=3, nodes=None,
+              **fields):
+    """A tree prefill over seq and a prefill with its queries and scales, both submitted."""
+    accuracy.place_tree(case, tindex, words)
+    nodes = nodes or len(words)
+    tree = case.job(seq, opcode=P["JOB_PREFILL"], group=group, tokens=tokens, qpos=qpos,
+                    window=window, tsize=nodes, tindex=tindex, **fields)
+    plain = case.job(seq, opcode=P["JOB_PREFILL"], group=group, tokens=tokens, qpos=qpos,
+                     window=window, **fields)
+    plain.q_addr, plain.aux_addr = tree.q_addr, tree.aux_addr
+    case.submit(tree)
+    case.submit(plain)
+    return tree, plain
+
+
+def same_writes(a, b):
+    return len(a.writes) == len(b.writes) and all(
+        np.array_equal(x[1], y[1]) for x, y in zip(a.writes, b.writes))
+
+
+@pytest.mark.parametrize("dtype, group, tokens", [(FP8, 2, 4), (INT8, 1, 8), (BF16, 8, 1)])
+def test_chain_tree_matches_causal_prefill(dtype, group, tokens):
+    case = CaseBuilder(61)
+    length, nodes = 300, 40
+    seq = case.add_sequence(length, 16, dtype, 128, heads=2)
+    prefix = length - nodes
+    pairs = [tree_pair(case, seq, accuracy.chain_tree(nodes), prefix + 7, group, tokens,
+                       kvheads=2),
+             tree_pair(case, seq, accuracy.chain_tree(nodes), prefix, group, tokens,
+                       window=100, tindex=5, kvheads=2),
+             tree_pair(case, seq, accuracy.chain_tree(nodes), length - tokens, group, tokens,
+                       window=65, tindex=6, kvheads=2)]
+    case.run()
+    results = case.results
+    for tree, plain in zip(results[0::2], results[1::2]):
+        assert tree.code == 0 and plain.code == 0
+        assert not all(data.view("<u2").max() == 0 for _, data in tree.writes)
+    assert same_writes(results[0], results[1])
+    assert same_writes(results[2], results[3])
+    # the tree's keys start at PREFIX - W + 1, the prefill's at QPOS - W + 1
+    assert results[4].rows[0][0].kfirst == prefix - 64
+    check_against_f64(case, results[4])
+    for tree, plain in zip(results[4].rows, results[5].rows):
+        tree_rows = accuracy.pass_inputs(case, results[4], tree[0])[5]
+        plain_rows = accuracy.pass_inputs(case, results[5], plain[0])[5]
+        assert np.array_equal(tree_rows[:, -plain_rows.shape[1]:], plain_rows)
+        assert not tree_rows[:, :-plain_rows.shape[1]].any()
+
+
+def test_tree_attend_rule():
+    desc = Descriptor(opcode=P["JOB_PREFILL"], group=4, tokens=2, length=110, qpos=103,
+                      tsize=10, window=70)
+    rows, lo, hi = model.row_bounds(desc)
+    assert list(lo[:8]) == [31] * 8 and list(hi[:8]) == [109] * 8
+    assert list(model.tree_nodes(desc)[:8]) == [3] * 4 + [4] * 4
+    job_pass, = model.job_passes(desc)
+    assert (job_pass.kfirst, job_pass.klast) == (31, 109)
+    bitmaps = np.array([0b1001, 0b1001, 0, 0, 0b10110, 0b10110, 0b10110, 0b10110], np.uint64)
+    attend = model.attend_matrix(desc, job_pass, bitmaps)
+    keys = np.arange(31, 110)
+    # node 3: two bits, lo_r = 100 + 2 - 70 = 32; tree keys 100 and 103
+    assert list(keys[attend[0]]) == list(range(32, 100)) + [100, 103]
+    # an empty bitmap counts as one bit: lo_r = 31
+    assert list(keys[attend[2]]) == list(range(31, 100))
+    # node 4: three bits, lo_r = 33
+    assert list(keys[attend[7]]) == list(range(33, 100)) + [101, 102, 104]
+    desc.window = 0
+    rows, lo, hi = model.row_bounds(desc)
+    job_pass, = model.job_passes(desc)
+    attend = model.attend_matrix(desc, job_pass, bitmaps)
+    assert job_pass.kfirst == 0 and list(np.flatnonzero(attend[4])) == list(range(100)) + [
+        101, 102, 104]
+
+
+def test_tree_bits_above_size_and_other_nodes_are_ignored():
+    case = CaseBuilder(62)
+    length, nodes = 90, 20
+    seq = case.add_sequence(length, 16, FP8, 64)
+    rng = np.random.default_rng(3)
+    clean = accuracy.random_tree(rng, nodes)
+    noisy = [word | (int(rng.integers(0, 1 << 44)) << nodes) for word in clean]
+    noisy += [int(rng.integers(0, 1 << 63)) for _ in range(64 - nodes)]
+    first, _ = tree_pair(case, seq, clean, length - nodes + 5, tindex=2)
+    second, _ = tree_pair(case, seq, noisy, length - nodes + 5, tindex=9, nodes=nodes)
+    second.q_addr, second.aux_addr = first.q_addr, first.aux_addr
+    case.run()
+    assert same_writes(case.results[0], case.results[2])
+    words = model.tree_bitmaps(case.results[2].desc, case.regs, case.mem)
+    assert [int(w) for w in words] == [clean[5 + r // 2] for r in range(8)]
+    check_against_f64(case, case.results[0])
+
+
+def test_empty_bitmaps_without_prefix_write_zeros():
+    case = CaseBuilder(63)
+    nodes = 24
+    seq = case.add_sequence(nodes, 16, BF16, 128)
+    words = [0] * nodes
+    words[6] = 1 << 6
+    accuracy.place_tree(case, 0, words)
+    prefill = case.job(seq, opcode=P["JOB_PREFILL"], group=4, tokens=2, qpos=5, tsize=nodes)
+    part = case.job(seq, opcode=P["JOB_PARTITION"], group=4, tokens=2, qpos=5, tsize=nodes,
+                    part_pages=1, part_count=2)
+    case.submit(prefill)
+    case.submit(part)
+    case.submit(accuracy.merge_job(case, part))
+    case.run()
+    prefill, part, merge = case.results
+    assert [r.code for r in case.results] == [0, 0, 0]
+    # node 5 attends nothing, node 6 only itself
+    assert [bool(data.any()) for _, data in prefill.writes] == [False] * 4 + [True] * 4
+    flags = [int(data[8]) for _, data in part.writes]
+    assert flags == [1] * 4 + [0] * 4 + [1] * 8
+    assert [bool(data.any()) for _, data in merge.writes] == [False] * 4 + [True] * 4
+    for (_, a), (_, b) in zip(prefill.writes, merge.writes):
+        assert np.array_equal(a, b)
+
+
+def test_tree_partition_merge_matches_whole_tree():
+    case = CaseBuilder(64)
+    length, nodes, group = 700, 64, 2
+    seq = case.add_sequence(length, 16, INT8, 128, heads=2)
+    accuracy.place_tree(case, 4, accuracy.random_tree(np.random.default_rng(8), nodes))
+    fields = dict(group=group, tokens=4, qpos=length - 10, tsize=nodes, tindex=4, kvheads=2)
+    prefill = case.job(seq, opcode=P["JOB_PREFILL"], **fields)
+    whole = case.job(seq, opcode=P["JOB_PARTITION"], part_pages=44, part_count=1, **fields)
+    split = case.job(seq, opcode=P["JOB_PARTITION"], part_pages=10, part_count=5, **fields)
+    for desc in (whole, split):
+        desc.q_addr, desc.aux_addr = prefill.q_addr, prefill.aux_addr
+    case.submit(prefill)
+    for desc in (whole, split):
+        case.submit(desc)
+        case.submit(accuracy.merge_job(case, desc))
+    case.run()
+    prefill, whole, whole_merge, split, split_merge = case.results
+    assert not any(r.code for r in case.results)
+    assert whole_merge.desc.tokens == 4 and len(split_merge.writes) == 2 * 8
+    # one partition is taken as it is, so its merge is the prefill bit for bit
+    assert same_writes(prefill, whole_merge)
+    offsets = [addr - whole_merge.desc.out_addr for addr, _ in whole_merge.writes]
+    assert offsets == [model.row_offset(prefill.desc, k, r) for k in range(2) for r in range(8)]
+    for (job_pass, merged), (_, direct) in zip(split_merge.rows, prefill.rows):
+        rows = np.flatnonzero(job_pass.rows)
+        v_max = np.abs(accuracy.pass_inputs(case, prefill, prefill.rows[0][0])[3]).max()
+        assert np.abs(merged.o[rows] - direct.o[rows]).max() <= 2.0 ** -9 * v_max
+    check_against_f64(case, prefill)
+
+
+def test_references_take_the_tree_mask():
+    case = CaseBuilder(65)
+    length, nodes = 72, 64
+    seq = case.add_sequence(length, 16, BF16, 128)
+    accuracy.place_tree(case, 0, accuracy.random_tree(np.random.default_rng(6), nodes))
+    case.submit(case.job(seq, opcode=P["JOB_PREFILL"], group=1, tokens=8, qpos=length - 20,
+                         tsize=nodes, smscale=0.5))
+    case.run()
+    result = case.results[0]
+    check_against_f64(case, result)
+    (job_pass, state), = result.rows
+    rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
+    assert 0 < attend[:, 8:].sum() < 8 * nodes // 2
+    wrong = accuracy.attention_f64(q, k, v, scale, np.ones_like(attend))
+    assert (np.abs(state.o[rows] - wrong) / np.abs(v).max()).max() > accuracy.TARGET_MAX
+
+
+def tree_nan_case(seed, bad_key, corrupt="k"):
+    case = CaseBuilder(seed)
+    length, nodes, d = 120, 16, 128
+    values = case.random_elements((1, length, d), FP8)
+    keys = case.random_elements((1, length, d), FP8)
+    (keys if corrupt == "k" else values)[0, bad_key, 3] = np.nan
+    seq = case.add_sequence(length, 16, FP8, d, keys=keys, values=values)
+    words = accuracy.random_tree(np.random.default_rng(seed), nodes)
+    accuracy.place_tree(case, 0, words)
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=1, tokens=8, qpos=length - 8,
+                   tsize=nodes)
+    case.submit(job)
+    case.run()
+    return case, words
+
+
+@pytest.mark.parametrize("seed, corrupt", [(71, "k"), (72, "v"), (73, "k")])
+def test_nan_tree_key_poisons_the_rows_naming_it(seed, corrupt):
+    prefix, member = 104, 9
+    case, words = tree_nan_case(seed, prefix + member, corrupt)
+    result = case.results[0]
+    expected = [bool(words[8 + r] >> member & 1) for r in range(8)]
+    assert any(expected) and not all(expected)
+    poisoned = [bool((data.view("<u2") == 0x7FC0).all()) for _, data in result.writes]
+    assert poisoned == expected and result.nonfinite
+    case, _ = tree_nan_case(seed, 50, corrupt)
+    assert all((data.view("<u2") == 0x7FC0).all() for _, data in case.results[0].writes)
+
+
+def test_flagged_query_of_a_row_without_keys_writes_zeros():
+    case = CaseBuilder(74)
+    seq = case.add_sequence(16, 16, FP8, 64)
+    accuracy.place_tree(case, 0, [0] * 8 + [0b11] * 8)
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=1, tokens=8, qpos=6, tsize=16)
+    case.submit(job)
+    case.mem.write(job.q_addr, np.full(64 * 8, 0x7FC0, "<u2"))
+    case.run()
+    result = case.results[0]
+    rows = [data.view("<u2") for _, data in result.writes]
+    assert [int(row.max()) for row in rows] == [0, 0] + [0x7FC0] * 6
+
+
+def test_tree_reads_every_page_from_lo_and_its_bitmap_beats():
+    case = CaseBuilder(75, pool_pages=512)
+    length, nodes = 200, 64
+    seq = case.add_sequence(length, 16, FP8, 128)
+    words = [1 << n for n in range(nodes)]
+    accuracy.place_tree(case, 7, words)
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=4, tokens=2, qpos=length - 5,
+                   window=70, tsize=nodes, tindex=7)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    entries = [addr for code, addr, _ in result.reads if code == P["ERR_BT_READ"]]
+    # keys 67 to 199: entries 4 to 12, although the rows name only keys 68 onwards
+    assert entries == [seq.bt_addr + 4 * i for i in range(4, 13)]
+    record = case.regs.mask_base + 512 * 7
+    # nodes 59 and 60, bytes 472 to 487 of the record
+    assert [r for r in result.reads if r[0] == P["ERR_MASK_READ"]] == [
+        (P["ERR_MASK_READ"], record + 448, record + 511)]
+    desc = result.desc
+    desc.qpos = length - 4
+    assert model.mask_burst(desc, case.regs) == (record + 480, record + 511)
+    desc.qpos, desc.tokens, desc.group = length - nodes + 3, 8, 1
+    assert model.mask_burst(desc, case.regs) == (record, record + 95)
+
+
+def test_tree_out_of_pool_page_that_no_bitmap_names():
+    case = CaseBuilder(76, pool_pages=512)
+    length, nodes = 160, 48
+    pages = case.alloc_pages(10)
+    pages[8] = 600
+    seq = case.add_sequence(length, 16, FP8, 128, pages=pages)
+    # keys 128 to 143 (page 8) are tree tokens 16 to 31, named by no node
+    words = [(1 << n) | 1 for n in range(nodes)]
+    accuracy.place_tree(case, 0, words)
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=8, tokens=1, qpos=length - 2,
+                   tsize=nodes)
+    case.submit(job)
+    case.run()
+    assert case.results[0].code == P["ERR_BT_OUT_OF_POOL"]
+
+
+def test_empty_tree_pass_reads_no_bitmap():
+    case = CaseBuilder(77)
+    length, nodes = 400, 10
+    seq = case.add_sequence(length, 16, FP8, 128)
+    accuracy.place_tree(case, 0, accuracy.chain_tree(nodes))
+    job = case.job(seq, opcode=P["JOB_PARTITION"], group=4, tokens=2, qpos=length - 2,
+                   window=100, tsize=nodes, part_pages=8, part_count=4)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    # keys 291 to 399: partitions 2 and 3 hold keys, 0 and 1 none
+    assert [job_pass.empty for job_pass, _ in result.rows] == [True, True, False, False]
+    assert sum(1 for r in result.reads if r[0] == P["ERR_MASK_READ"]) == 2
+    flags = [int(data[8]) for _, data in result.writes]
+    assert flags == [1] * 16 + [0] * 16
+
+
+def tree_fault_case(faults):
+    case = CaseBuilder(78)
+    length, nodes = 100, 30
+    seq = case.add_sequence(length, 16, FP8, 128)
+    record = accuracy.place_tree(case, 2, accuracy.random_tree(case.rng, nodes))
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=2, tokens=4, qpos=length - 30,
+                   tsize=nodes, tindex=2)
+    case.submit(job)
+    for first, last in faults(job, record):
+        case.fault(first, last)
+    case.run()
+    return case.results[0]
+
+
+def test_tree_mask_read_errors():
+    # nodes 0 to 3 are bytes 0 to 31 of the record, one beat
+    result = tree_fault_case(lambda job, record: [(record + 31, record + 31)])
+    assert result.code == P["ERR_MASK_READ"] and result.codes == (P["ERR_MASK_READ"],)
+    entry, mask = result.completion()
+    assert bits_at(entry, 24, 8) == 0x0B and mask == 0xFFFFFFFB
+    result = tree_fault_case(lambda job, record: [(record + 32, record + 40)])
+    assert result.code == 0
+    result = tree_fault_case(lambda job, record: [(record + 24, record + 24),
+                                                  (job.q_addr, job.q_addr)])
+    assert result.code == P["ERR_Q_READ"]
+    assert result.codes == (P["ERR_Q_READ"], P["ERR_MASK_READ"])
+    entry, mask = result.completion()
+    assert mask == 0xFFFFFFF3
+    result = tree_fault_case(lambda job, record: [(record, record), (job.bt_addr, job.bt_addr)])
+    assert result.code == P["ERR_BT_READ"] and result.codes == (P["ERR_BT_READ"],)
+
+
+# TREE PARSE CHECKS
+
+
+def valid_tree(**fields):
+    desc = valid_decode()
+    desc.opcode = P["JOB_PARTITION"]
+    desc.group, desc.tokens = 4, 2
+    desc.part_pages, desc.part_count = 7, 1
+    desc.out_addr = 0x4020
+    desc.qpos, desc.tsize, desc.tindex = 95, 10, 5
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    if desc.opcode != P["JOB_PARTITION"] and "out_addr" not in fields:
+        desc.out_addr = 0x4000
+    return desc
+
+
+TREE_REGS = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256,
+                       mask_base=(1 << 48) - 8 * 512)
+
+TREE_MALFORMED = [
+    ("MAL_TOKENS", dict(tsize=0, qpos=0)),
+    ("MAL_TOKENS", dict(tokens=3)),
+    ("MAL_TOKENS", dict(opcode=P["JOB_DECODE"], tsize=0, qpos=0, part_pages=0, part_count=0)),
+    ("MAL_TOKENS", dict(opcode=P["JOB_MERGE"], tokens=3, tsize=0)),
+    ("MAL_POSITION", dict(qpos=99)),
+    ("MAL_POSITION", dict(opcode=P["JOB_PREFILL"], qpos=99, part_pages=0, part_count=0)),
+    ("MAL_POSITION", dict(tsize=0, tokens=1)),
+    ("MAL_RESERVED", dict(rsvd7b=1)),
+    ("MAL_TREE_SIZE", dict(tsize=65)),
+    ("MAL_TREE_SIZE", dict(opcode=P["JOB_DECODE"], tokens=1, qpos=0, part_pages=0,
+                           part_count=0, tsize=127)),
+    ("MAL_TREE_SIZE", dict(opcode=P["JOB_MERGE"], tsize=100)),
+    ("MAL_TREE_JOB", dict(opcode=P["JOB_DECODE"], tokens=1, qpos=0, part_pages=0,
+                          part_count=0)),
+    ("MAL_TREE_JOB", dict(opcode=P["JOB_MERGE"], tsize=64)),
+    ("MAL_TREE_LENGTH", dict(length=50, tsize=60, qpos=45)),
+    ("MAL_TREE_POSITION", dict(qpos=89)),
+    ("MAL_TREE_WINDOW", dict(window=1)),
+    ("MAL_TREE_WINDOW", dict(window=64)),
+    ("MAL_TREE_RANGE", dict(tindex=8)),
+    ("MAL_TREE_RANGE", dict(tindex=0xFFFF)),
+]
+
+
+@pytest.mark.parametrize("name, fields", TREE_MALFORMED)
+def test_each_tree_check_rejects(name, fields):
+    desc = valid_tree(**fields)
+    assert model.parse_check(desc, TREE_REGS) == P[name]
+    result = model.run_job(desc.pack(), TREE_REGS, gen_case.Memory(), 2)
+    assert result.code == P["ERR_DESC_MALFORMED"] and result.reads == []
+
+
+# (fields, earlier check), each pair failing both
+TREE_PAIRS = [
+    (dict(tsize=65), dict(rsvd7=1), "MAL_RESERVED"),
+    (dict(tsize=65), dict(group=0), "MAL_GROUP"),
+    (dict(opcode=P["JOB_MERGE"], tsize=70), dict(rsvd0=1), "MAL_RESERVED"),
+    (dict(opcode=P["JOB_DECODE"], tokens=1, qpos=0, part_pages=0, part_count=0),
+     dict(tsize=66), "MAL_TREE_SIZE"),
+    (dict(opcode=P["JOB_MERGE"], tsize=64), dict(part_count=0), "MAL_PARTITION"),
+    (dict(length=50, tsize=60, qpos=45), dict(rsvd7b=1), "MAL_RESERVED"),
+    (dict(length=50, tsize=60, qpos=45), dict(qpos=49), "MAL_POSITION"),
+    (dict(qpos=89), dict(kvheads=0), "MAL_KV_HEADS"),
+    (dict(qpos=60), dict(window=3, length=60), "MAL_POSITION"),
+    (dict(qpos=60), dict(tokens=8), "MAL_TOKENS"),
+    (dict(window=5), dict(qpos=80), "MAL_TREE_POSITION"),
+    (dict(window=5), dict(q_addr=0x2100), "MAL_ALIGN"),
+    (dict(tindex=8), dict(window=10), "MAL_TREE_WINDOW"),
+    (dict(tindex=8), dict(length=9, qpos=0, tokens=1), "MAL_TREE_LENGTH"),
+    (dict(tindex=8), dict(rsvd7b=1), "MAL_RESERVED"),
+]
+
+
+@pytest.mark.parametrize("fields, earlier, name", TREE_PAIRS)
+def test_tree_checks_in_order(fields, earlier, name):
+    assert model.parse_check(valid_tree(**fields), TREE_REGS) != 0
+    assert model.parse_check(valid_tree(**dict(fields, **earlier)), TREE_REGS) == P[name]
+
+
+def test_valid_tree_descriptors_pass():
+    assert model.parse_check(valid_tree(), TREE_REGS) == 0
+    assert model.parse_check(valid_tree(tindex=7), TREE_REGS) == 0
+    assert model.parse_check(valid_tree(window=65), TREE_REGS) == 0
+    assert model.parse_check(valid_tree(tsize=64, length=64, qpos=0, tokens=1), TREE_REGS) == 0
+    assert model.parse_check(valid_tree(opcode=P["JOB_PREFILL"], part_pages=0, part_count=0,
+                                        out_addr=0x4000), TREE_REGS) == 0
+    merge = valid_tree(opcode=P["JOB_MERGE"], tsize=0, tokens=2, group=4, tindex=0xFFFF)
+    assert model.parse_check(merge, TREE_REGS) == 0
+    # TREE_INDEX outside tree jobs is ignored
+    for fields in (dict(opcode=P["JOB_DECODE"], tokens=1, qpos=0, part_pages=0, part_count=0,
+                        out_addr=0x4000), dict(tokens=1, qpos=0)):
+        assert model.parse_check(valid_tree(tsize=0, tindex=0xFFFF, **fields), TREE_REGS) == 0
+    # the low bits of MASK_BASE read as zero
+    regs = model.Regs(pool_pages=100, page_stride=16384, mask_base=(1 << 48) - 1)
+    assert model.parse_check(valid_tree(tindex=7), regs) == 0
