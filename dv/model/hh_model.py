@@ -10,6 +10,11 @@ from hh_params import P
 NUM_ROWS = 8
 ADDR_LIMIT = 1 << 48
 MAX_KV_HEADS = 64
+VERSION = P["HH_VERSION_VALUE"]
+MASK_RECORD = 1 << P["MASK_REC_LOG2"]
+MASK_WORD_BYTES = P["MASK_WORD_W"] // 8
+BASE_ALIGN = 4096
+BEAT_BYTES = P["M_BEAT_BYTES"]
 
 JOB_DECODE = P["JOB_DECODE"]
 JOB_PREFILL = P["JOB_PREFILL"]
@@ -33,13 +38,15 @@ class Regs:
     vscale_base: int = 0
     scale_stride: int = 0
     wdog_limit: int = 0
+    mask_base: int = 0
 
     def writes(self):
         pairs = []
         for name, value in (("DRING_BASE", self.dring_base), ("CRING_BASE", self.cring_base),
                             ("KPOOL_BASE", self.kpool_base), ("VPOOL_BASE", self.vpool_base),
                             ("KSCALE_BASE", self.kscale_base),
-                            ("VSCALE_BASE", self.vscale_base)):
+                            ("VSCALE_BASE", self.vscale_base),
+                            ("MASK_BASE", self.mask_base)):
             pairs.append((P[f"REG_{name}_LO"], value & 0xFFFFFFFF))
             pairs.append((P[f"REG_{name}_HI"], value >> 32))
         pairs += [(P["REG_DRING_SIZE"], self.dring_log2), (P["REG_CRING_SIZE"], self.cring_log2),
@@ -49,8 +56,17 @@ class Regs:
                   (P["REG_WDOG_LIMIT"], self.wdog_limit)]
         return pairs
 
+    @property
+    def mask_table(self):
+        """MASK_BASE as the engine reads it: 48 bits, the low 12 bits zero."""
+        return self.mask_base & (ADDR_LIMIT - BASE_ALIGN)
+
 
 # PARSE CHECKS
+
+
+def is_tree(desc):
+    return desc.opcode in (JOB_PREFILL, JOB_PARTITION) and desc.tsize != 0
 
 
 def element_bytes(desc):
@@ -75,15 +91,16 @@ def parse_check(desc, regs):
         return P["MAL_PAGE_SIZE"]
     if desc.group == 0 or desc.group > 8:
         return P["MAL_GROUP"]
-    if desc.tokens == 0 or desc.tokens > 8 // desc.group or (op != JOB_PREFILL
-                                                            and desc.tokens != 1):
+    tree = is_tree(desc)
+    single = op == JOB_DECODE or (op == JOB_PARTITION and not tree)
+    if desc.tokens == 0 or desc.tokens > 8 // desc.group or (single and desc.tokens != 1):
         return P["MAL_TOKENS"]
     kvfirst = 0 if merge else desc.kvfirst
     if desc.kvheads == 0 or desc.kvheads > MAX_KV_HEADS or kvfirst + desc.kvheads > MAX_KV_HEADS:
         return P["MAL_KV_HEADS"]
     if op == JOB_PREFILL and desc.length == 0:
         return P["MAL_LENGTH"]
-    if op == JOB_PREFILL:
+    if op == JOB_PREFILL or tree:
         if desc.qpos + desc.tokens > desc.length:
             return P["MAL_POSITION"]
     elif not merge and desc.qpos != 0:
@@ -125,8 +142,22 @@ def parse_check(desc, regs):
             return P["MAL_SLICE_STRIDE"]
         if desc.smode == P["SMODE_TOKEN"] and heads * desc.page_size * 4 > regs.scale_stride:
             return P["MAL_SCALE_STRIDE"]
-    if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd2 or desc.rsvd3 or desc.rsvd7:
+    if (desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd2 or desc.rsvd3 or desc.rsvd7
+            or desc.rsvd7b):
         return P["MAL_RESERVED"]
+    if desc.tsize > P["TREE_MAX"]:
+        return P["MAL_TREE_SIZE"]
+    if desc.tsize and op in (JOB_DECODE, JOB_MERGE):
+        return P["MAL_TREE_JOB"]
+    if tree:
+        if desc.tsize > desc.length:
+            return P["MAL_TREE_LENGTH"]
+        if desc.qpos + desc.tsize < desc.length:
+            return P["MAL_TREE_POSITION"]
+        if 1 <= desc.window <= P["TREE_MAX"]:
+            return P["MAL_TREE_WINDOW"]
+        if regs.mask_table + MASK_RECORD * (desc.tindex + 1) > ADDR_LIMIT:
+            return P["MAL_TREE_RANGE"]
     return 0
 
 
@@ -149,9 +180,20 @@ class Pass:
         return self.kfirst > self.klast
 
 
+def tree_prefix(desc):
+    return desc.length - desc.tsize
+
+
 def row_bounds(desc):
     rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
     token = np.arange(NUM_ROWS) // max(desc.group, 1)
+    if is_tree(desc):
+        # Every row of a tree job shares the bounds of the whole tree
+        prefix = tree_prefix(desc)
+        lo = max(0, prefix - desc.window + 1) if desc.window else 0
+        lo = np.where(rows, lo, 1).astype(np.int64)
+        hi = np.where(rows, desc.length - 1, 0).astype(np.int64)
+        return rows, lo, hi
     if desc.opcode == JOB_PREFILL:
         position = desc.qpos + token
     else:
@@ -196,6 +238,56 @@ def needed_pages(desc, job_pass):
     return sorted(needed)
 
 
+# TREE MASKS
+
+
+def tree_nodes(desc):
+    """Node of each row of a tree job."""
+    token = np.arange(NUM_ROWS) // max(desc.group, 1)
+    return desc.qpos - tree_prefix(desc) + token
+
+
+def mask_word_addr(desc, regs, node):
+    return regs.mask_table + MASK_RECORD * desc.tindex + MASK_WORD_BYTES * node
+
+
+def mask_burst(desc, regs):
+    """First and last byte of the beats that hold the bitmap words of a tree pass."""
+    first = mask_word_addr(desc, regs, desc.qpos - tree_prefix(desc))
+    last = first + MASK_WORD_BYTES * desc.tokens - 1
+    return first - first % BEAT_BYTES, last - last % BEAT_BYTES + BEAT_BYTES - 1
+
+
+def tree_bitmaps(desc, regs, mem):
+    """Bitmap of each active row of a tree job, bits at or above TREE_SIZE cleared."""
+    keep = (1 << desc.tsize) - 1
+    rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
+    words = [int(mem.read(mask_word_addr(desc, regs, int(node)), MASK_WORD_BYTES)
+                 .view("<u8")[0]) & keep if active else 0
+             for node, active in zip(tree_nodes(desc), rows)]
+    return np.array(words, dtype=np.uint64)
+
+
+def attend_matrix(desc, job_pass, bitmaps=None):
+    """[rows, keys kfirst to klast]: row r attends key j."""
+    positions = np.arange(job_pass.kfirst, job_pass.klast + 1)
+    attend = (job_pass.rows[:, None] & (positions[None, :] >= job_pass.lo[:, None])
+              & (positions[None, :] <= job_pass.hi[:, None]))
+    if not is_tree(desc):
+        return attend
+    prefix = tree_prefix(desc)
+    counts = np.array([bin(int(word)).count("1") for word in bitmaps])
+    counts = np.maximum(counts, 1)
+    if desc.window:
+        row_lo = np.maximum(0, prefix + counts - desc.window)
+    else:
+        row_lo = np.zeros(NUM_ROWS, np.int64)
+    member = np.clip(positions - prefix, 0, P["TREE_MAX"] - 1).astype(np.uint64)
+    named = ((bitmaps[:, None] >> member[None, :]) & np.uint64(1)) == 1
+    in_tree = (positions >= prefix)[None, :]
+    return attend & (positions[None, :] >= row_lo[:, None]) & (~in_tree | named)
+
+
 # ADDRESSES
 
 
@@ -237,6 +329,8 @@ class JobResult:
     reads: list = dataclasses.field(default_factory=list)  # (code, first byte, last byte)
     write_ranges: list = dataclasses.field(default_factory=list)  # (first byte, last byte)
     rows: list = dataclasses.field(default_factory=list)  # per pass: RowState of the rows
+    codes: tuple = ()  # every code the job may end with, when faults race
+    unordered: list = dataclasses.field(default_factory=list)  # per tree pass, see run_job
 
     def completion(self):
         error = int(self.code != 0)
@@ -245,11 +339,20 @@ class JobResult:
                                 code=self.code, subcode=self.subcode,
                                 dindex=self.dindex & 0xFFFF)
         mask = 0xFFFFFFFF
+        if len(self.codes) > 1:
+            # Byte 3 holds only CODE, and more than one code is correct
+            mask &= ~(1 << 3)
         if self.code:
             # NONFINITE of a job that ends with an error code is not specified, and it
             # shares byte 2 with ERROR, which JOBS_FAILED covers.
             mask &= ~(1 << 2)
         return entry, mask
+
+
+def _hit(item, faults, kind):
+    first, last = item[-2], item[-1]
+    return any(fault_kind == kind and first <= hi and lo <= last
+               for lo, hi, fault_kind in faults)
 
 
 def _overlaps(ranges, faults, kind):
@@ -271,7 +374,9 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
 
     faults lists (first byte, last byte, "R" or "W") ranges answered with an error. A job
     keeps the first fault it sees, which the model cannot time, so with several faults the
-    lowest code is returned and the caller must make sure that it is also the first.
+    lowest code is returned and the caller must make sure that it is also the first. Where
+    the order is not specified, codes lists every code the job may end with, and the
+    completion mask leaves CODE unchecked.
     """
     desc = Descriptor.unpack(desc_bytes)
     result = JobResult(dindex=dindex, desc=desc)
@@ -289,19 +394,25 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
     else:
         _run_attention(desc, regs, mem, result)
 
-    fault_read = _overlaps(result.reads, faults, "R")
     fault_write = _overlaps(result.write_ranges, faults, "W")
-    codes = []
+    codes = [read[0] for read in result.reads if _hit(read, faults, "R")]
     if result.code:
         codes.append(result.code)
-    if fault_read:
-        codes.append(fault_read[0])
     if fault_write:
         codes.append(P["ERR_OUT_WRITE"])
     if codes:
         result.code = min(codes)
+        result.codes = (result.code,)
         result.nonfinite = False
         result.writes = []
+
+        # A tree pass's bitmap burst and its query and scale-table reads may go in either
+        # order, so with faults on both the first response decides between the codes
+        if result.code == P["ERR_Q_READ"]:
+            for query_reads, mask_read in result.unordered:
+                if (_hit(result.reads[mask_read], faults, "R")
+                        and any(_hit(result.reads[i], faults, "R") for i in query_reads)):
+                    result.codes = (P["ERR_Q_READ"], P["ERR_MASK_READ"])
     return result
 
 
@@ -364,11 +475,17 @@ def _pass_keys(desc, regs, mem, job_pass, result):
 def _run_attention(desc, regs, mem, result):
     d = desc.head_dim
     for job_pass in job_passes(desc):
-        rows = job_pass.rows
         state = arith.empty_state(NUM_ROWS, d)
         if not job_pass.empty:
+            first_read = len(result.reads)
             queries = _queries(desc, mem, job_pass, result)
             head_scales = _head_scales(desc, mem, job_pass.head, result)
+            bitmaps = None
+            if is_tree(desc):
+                query_reads = list(range(first_read, len(result.reads)))
+                result.unordered.append((query_reads, len(result.reads)))
+                result.reads.append((P["ERR_MASK_READ"], *mask_burst(desc, regs)))
+                bitmaps = tree_bitmaps(desc, regs, mem)
             keys, cut = _pass_keys(desc, regs, mem, job_pass, result)
             if cut is not None:
                 result.code = P["ERR_BT_OUT_OF_POOL"]
@@ -380,9 +497,7 @@ def _run_attention(desc, regs, mem, result):
             elif desc.smode == P["SMODE_NONE"]:
                 k_scale[:] = P["FP32_ONE"]
                 v_scale[:] = P["FP32_ONE"]
-            positions = np.arange(job_pass.kfirst, job_pass.klast + 1)
-            attend = (rows[:, None] & (positions[None, :] >= job_pass.lo[:, None])
-                      & (positions[None, :] <= job_pass.hi[:, None]))
+            attend = attend_matrix(desc, job_pass, bitmaps)
             state = arith.attention_pass(queries, k_raw, v_raw, k_scale, v_scale, desc.dtype,
                                          desc.smscale, attend)
         result.rows.append((job_pass, state))
