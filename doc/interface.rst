@@ -655,6 +655,9 @@ a job reads what an earlier job  the value read is not specified, unless the
 in flight writes                 later job is fenced
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
+query read and tree-mask read    the order of the two reads is not specified, so
+of one pass both answered with   the completion carries Q_READ or MASK_READ,
+an error                         whichever error is seen first
 register write to an idle-only   ignored, SLVERR
 register while not idle
 AXI-Lite read and write in one   both complete, and the read returns the value
