@@ -25,6 +25,10 @@ module hh_deq #(
     deq_q_nonfinite,
     deq_q_loaded,
     score_bank_free,
+    deq_tree_we,
+    deq_tree_bank,
+    deq_tree_bitmap,
+    deq_tree_lo,
     kvf_k_valid,
     kvf_k_kind,
     kvf_k_tag,
@@ -89,6 +93,12 @@ module hh_deq #(
   output deq_q_nonfinite;
   output deq_q_loaded;
   input score_bank_free;
+
+  // TREE-MASK LOAD
+  output [NUM_ROWS-1:0] deq_tree_we;
+  output deq_tree_bank;
+  output [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
+  output [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
   // KEYS AND VALUES IN
   input kvf_k_valid;
@@ -235,6 +245,10 @@ module hh_deq #(
       .deq_q_nonfinite  (deq_q_nonfinite),
       .deq_q_loaded     (deq_q_loaded),
       .score_bank_free  (score_bank_free),
+      .deq_tree_we      (deq_tree_we),
+      .deq_tree_bank    (deq_tree_bank),
+      .deq_tree_bitmap  (deq_tree_bitmap),
+      .deq_tree_lo      (deq_tree_lo),
       .deq_ld_tag       (deq_ld_tag),
       .deq_ld_dtype     (deq_ld_dtype),
       .deq_ld_smode     (deq_ld_smode),

@@ -24,6 +24,10 @@ module hh_deq_qload #(
     deq_q_nonfinite,
     deq_q_loaded,
     score_bank_free,
+    deq_tree_we,
+    deq_tree_bank,
+    deq_tree_bitmap,
+    deq_tree_lo,
     deq_ld_tag,
     deq_ld_dtype,
     deq_ld_smode,
@@ -67,6 +71,12 @@ module hh_deq_qload #(
   output deq_q_loaded;
   input score_bank_free;
 
+  // TREE-MASK WRITES
+  output [NUM_ROWS-1:0] deq_tree_we;
+  output deq_tree_bank;
+  output [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
+  output [NUM_ROWS*POS_W-1:0] deq_tree_lo;
+
   // PASS PARAMETERS, VALID WITH deq_q_loaded
   output [TAG_W-1:0] deq_ld_tag;
   output [DTYPE_W-1:0] deq_ld_dtype;
@@ -85,11 +95,14 @@ module hh_deq_qload #(
   localparam BURST_CNT_W = 5;
   localparam ROWCNT_W = ROW_W + 1;
   localparam SEL_W = 2;  // scale pair within a 32-byte beat
-  localparam BURST_W = 1 + 1 + SEL_W + ROW_W;
+  localparam MLEN_W = 2;  // bitmap burst of one to three beats
+  localparam MSUM_W = TOKENS_W;  // word count, 0 to 10
+  localparam BURST_W = 1 + 1 + 1 + SEL_W + ROW_W;
   localparam BF_ROW_LSB = 0;
   localparam BF_SEL_LSB = BF_ROW_LSB + ROW_W;
   localparam BF_SCALE_BIT = BF_SEL_LSB + SEL_W;
-  localparam BF_SLOT_BIT = BF_SCALE_BIT + 1;
+  localparam BF_MASK_BIT = BF_SCALE_BIT + 1;
+  localparam BF_SLOT_BIT = BF_MASK_BIT + 1;
   localparam integer LAST_ROW = NUM_ROWS - 1;
   localparam BF16_PER_BEAT = M_DATA_W / BF16_W;
 
@@ -108,6 +121,9 @@ module hh_deq_qload #(
   wire [FP32_W-1:0] rec_smscale = seq_deq_rec[R_SMSCALE_LSB+:FP32_W];
   wire [ADDR_W-1:0] rec_qaddr = seq_deq_rec[R_QADDR_LSB+:ADDR_W];
   wire [ADDR_W-1:3] rec_aux = seq_deq_rec[R_AUX_LSB+3+:ADDR_W-3];
+  wire rec_tree = seq_deq_rec[R_TREE_BIT];
+  wire [TOKENS_W-1:0] rec_tokens = seq_deq_rec[R_TOKENS_LSB+:TOKENS_W];
+  wire [ADDR_W-1:3] rec_maddr = seq_deq_rec[R_MADDR_LSB+3+:ADDR_W-3];
 
   // ISSUE STATE
   reg deq_live_q;  // no record is taken in reset
@@ -122,6 +138,9 @@ module hh_deq_qload #(
   reg [ADDR_W-1:0] deq_cur_qaddr_q;
   reg [ADDR_W-1:3] deq_cur_aux_q;  // scale pair address
   reg deq_cur_scale_due_q;
+  reg deq_cur_mask_due_q;
+  reg [ADDR_W-1:5] deq_cur_maddr_q;  // first beat of the bitmap burst
+  reg [MLEN_W-1:0] deq_cur_mlen_q;
   reg [ROWCNT_W-1:0] deq_cur_row_q;
   reg [NUM_TAGS-1:0] deq_err_seen_q;
 
@@ -162,6 +181,7 @@ module hh_deq_qload #(
   reg [FP32_W-1:0] deq_ld_vscale_q;
   reg deq_fault_valid_q;
   reg [TAG_W-1:0] deq_fault_tag_q;
+  reg [CODE_W-1:0] deq_fault_code_q;
 
   // BURST FIFO
   wire deq_bf_push;
@@ -173,6 +193,10 @@ module hh_deq_qload #(
   wire deq_bf_valid;
   wire [$clog2(BURST_DEPTH+1)-1:0] deq_bf_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // BITMAP BURST DONE
+  wire deq_tree_done;
+  wire deq_tree_done_slot;
 
   // ISSUE-SIDE ABORT
   // A read error stops issue at once, before the abort vector reflects it.
@@ -190,12 +214,20 @@ module hh_deq_qload #(
   wire deq_issue_slot = (deq_state_q == ST_ISSUE) && deq_ar_free && deq_bf_ready;
   wire deq_issue_stop = deq_issue_slot && deq_stop[deq_cur_tag_q];
   wire deq_issue_scale = deq_issue_slot && !deq_issue_stop && deq_cur_scale_due_q;
-  wire deq_issue_row_step = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q;
+  wire deq_issue_mask = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
+      deq_cur_mask_due_q;
+  wire deq_issue_row_step = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
+      !deq_cur_mask_due_q;
   wire [ROW_W-1:0] deq_cur_row = deq_cur_row_q[ROW_W-1:0];
   wire deq_issue_row = deq_issue_row_step && deq_cur_rows_q[deq_cur_row];
   wire deq_issue_last = deq_issue_row_step && (deq_cur_row_q == LAST_ROW[ROWCNT_W-1:0]);
   wire deq_issue_close = deq_issue_stop || deq_issue_last;
-  wire deq_issue_any = deq_issue_scale || deq_issue_row;
+  wire deq_issue_any = deq_issue_scale || deq_issue_mask || deq_issue_row;
+
+  // Bitmap words of tokens 0 to T - 1 from the record's first word
+  /* verilator lint_off UNUSEDSIGNAL */  // lane of the last word
+  wire [MSUM_W-1:0] deq_mask_words = {{(MSUM_W - 2) {1'b0}}, rec_maddr[4:3]} + rec_tokens - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [ADDR_W-1:0] deq_row_offset;
   reg [AXI_LEN_W-1:0] deq_row_len;
@@ -219,6 +251,7 @@ module hh_deq_qload #(
   assign deq_bf_push = deq_issue_any;
   assign deq_bf_in = {
     deq_cur_slot_q,
+    deq_issue_mask,
     deq_issue_scale,
     deq_cur_aux_q[4:3],
     deq_issue_scale ? {ROW_W{1'b0}} : deq_cur_row
@@ -227,6 +260,7 @@ module hh_deq_qload #(
   // RESPONSE DECODE
   wire deq_bf_slot = deq_bf_out[BF_SLOT_BIT];
   wire deq_bf_scale = deq_bf_out[BF_SCALE_BIT];
+  wire deq_bf_mask = deq_bf_out[BF_MASK_BIT];
   wire [SEL_W-1:0] deq_bf_sel = deq_bf_out[BF_SEL_LSB+:SEL_W];
   wire [ROW_W-1:0] deq_bf_row = deq_bf_out[BF_ROW_LSB+:ROW_W];
   wire [TAG_W-1:0] deq_rsp_tag = deq_slot_tag_q[deq_bf_slot];
@@ -272,6 +306,7 @@ module hh_deq_qload #(
       deq_cur_hd_q        <= HD_64;
       deq_cur_rows_q      <= {NUM_ROWS{1'b0}};
       deq_cur_scale_due_q <= 1'b0;
+      deq_cur_mask_due_q  <= 1'b0;
       deq_cur_row_q       <= {ROWCNT_W{1'b0}};
       deq_err_seen_q      <= {NUM_TAGS{1'b0}};
       deq_arvalid_q       <= 1'b0;
@@ -284,6 +319,7 @@ module hh_deq_qload #(
         deq_cur_hd_q    <= rec_hd;
         deq_cur_rows_q  <= rec_rows;
         deq_cur_scale_due_q <= (rec_smode == SMODE_HEAD);
+        deq_cur_mask_due_q <= rec_tree;
         deq_cur_row_q   <= {ROWCNT_W{1'b0}};
         if (deq_pop_load) begin
           deq_state_q <= ST_ISSUE;
@@ -294,6 +330,9 @@ module hh_deq_qload #(
 
       if (deq_issue_scale) begin
         deq_cur_scale_due_q <= 1'b0;
+      end
+      if (deq_issue_mask) begin
+        deq_cur_mask_due_q <= 1'b0;
       end
       if (deq_issue_row_step) begin
         deq_cur_row_q <= deq_cur_row_q + 1'b1;
@@ -326,10 +365,15 @@ module hh_deq_qload #(
     if (deq_pop) begin
       deq_cur_qaddr_q <= rec_qaddr;
       deq_cur_aux_q   <= rec_aux;
+      deq_cur_maddr_q <= rec_maddr[ADDR_W-1:5];
+      deq_cur_mlen_q  <= deq_mask_words[MSUM_W-1:2];
     end
     if (deq_issue_scale) begin
       deq_araddr_q <= {deq_cur_aux_q[ADDR_W-1:5], 5'd0};
       deq_arlen_q  <= {AXI_LEN_W{1'b0}};
+    end else if (deq_issue_mask) begin
+      deq_araddr_q <= {deq_cur_maddr_q, 5'd0};
+      deq_arlen_q  <= {{(AXI_LEN_W - MLEN_W) {1'b0}}, deq_cur_mlen_q};
     end else if (deq_issue_row) begin
       deq_araddr_q <= deq_cur_qaddr_q + deq_row_offset;
       deq_arlen_q  <= deq_row_len;
@@ -377,7 +421,6 @@ module hh_deq_qload #(
         deq_slot_tag_q[deq_slot_wr_q]    <= rec_tag;
         deq_slot_bank_q[deq_slot_wr_q]   <= deq_bank_next_q;
         deq_slot_issued_q[deq_slot_wr_q] <= {BURST_CNT_W{1'b0}};
-        deq_slot_done_q[deq_slot_wr_q]   <= {BURST_CNT_W{1'b0}};
         deq_slot_wr_q <= ~deq_slot_wr_q;
       end
 
@@ -388,8 +431,16 @@ module hh_deq_qload #(
         deq_slot_closed_q[deq_cur_slot_q] <= 1'b1;
       end
 
-      if (deq_bf_pop) begin
-        deq_slot_done_q[deq_bf_slot] <= deq_slot_done_q[deq_bf_slot] + 1'b1;
+      // A bitmap burst is done only when its rows are written, which can coincide
+      // with the last beat of a query burst of the same slot.
+      for (s = 0; s < 2; s = s + 1) begin
+        if (deq_pop && (deq_slot_wr_q == s[0])) begin
+          deq_slot_done_q[s] <= {BURST_CNT_W{1'b0}};
+        end else begin
+          deq_slot_done_q[s] <= deq_slot_done_q[s] +
+              {{(BURST_CNT_W - 1) {1'b0}}, deq_bf_pop && !deq_bf_mask && (deq_bf_slot == s[0])} +
+              {{(BURST_CNT_W - 1) {1'b0}}, deq_tree_done && (deq_tree_done_slot == s[0])};
+        end
       end
 
       if (deq_complete) begin
@@ -420,15 +471,17 @@ module hh_deq_qload #(
       deq_loaded_q      <= 1'b0;
       deq_fault_valid_q <= 1'b0;
       deq_fault_tag_q   <= {TAG_W{1'b0}};
+      deq_fault_code_q  <= ERR_Q_READ;
     end else begin
       if (mp_deq_rvalid) begin
         deq_beat_q <= mp_deq_rlast ? {QBEAT_W{1'b0}} : deq_beat_q + 1'b1;
       end
-      deq_we_q          <= deq_rsp_keep && !deq_bf_scale;
+      deq_we_q          <= deq_rsp_keep && !deq_bf_scale && !deq_bf_mask;
       deq_loaded_q      <= deq_complete;
       deq_fault_valid_q <= deq_rsp_err;
       if (deq_rsp_err) begin
-        deq_fault_tag_q <= deq_rsp_tag;
+        deq_fault_tag_q  <= deq_rsp_tag;
+        deq_fault_code_q <= deq_bf_mask ? ERR_MASK_READ : ERR_Q_READ;
       end
     end
   end
@@ -451,6 +504,30 @@ module hh_deq_qload #(
     end
   end
 
+  // TREE-MASK BITMAPS
+  hh_deq_tree #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_tree (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tree_capture     (deq_pop),
+      .tree_capture_slot(deq_slot_wr_q),
+      .seq_deq_rec      (seq_deq_rec),
+      .tree_beat_valid  (mp_deq_rvalid && deq_bf_mask),
+      .tree_beat_keep   (!deq_rsp_bad && !cmd_abort[deq_rsp_tag]),
+      .tree_beat_last   (mp_deq_rlast),
+      .tree_beat_slot   (deq_bf_slot),
+      .tree_beat_bank   (deq_slot_bank_q[deq_bf_slot]),
+      .tree_beat_index  (deq_beat_q),
+      .tree_beat_data   (mp_deq_rdata),
+      .tree_done        (deq_tree_done),
+      .tree_done_slot   (deq_tree_done_slot),
+      .deq_tree_we      (deq_tree_we),
+      .deq_tree_bank    (deq_tree_bank),
+      .deq_tree_bitmap  (deq_tree_bitmap),
+      .deq_tree_lo      (deq_tree_lo)
+  );
+
   assign deq_q_we        = deq_we_q;
   assign deq_q_bank      = deq_wbank_q;
   assign deq_q_row       = deq_wrow_q;
@@ -468,6 +545,6 @@ module hh_deq_qload #(
 
   assign deq_fault_valid = deq_fault_valid_q;
   assign deq_fault_tag   = deq_fault_tag_q;
-  assign deq_fault_code  = ERR_Q_READ;
+  assign deq_fault_code  = deq_fault_code_q;
 
 endmodule

@@ -14,6 +14,10 @@ module hh_score #(
     deq_q_beat,
     deq_q_data,
     deq_q_nonfinite,
+    deq_tree_we,
+    deq_tree_bank,
+    deq_tree_bitmap,
+    deq_tree_lo,
     score_bank_free,
     deq_k_valid,
     deq_k_kind,
@@ -56,6 +60,10 @@ module hh_score #(
   input [QBEAT_W-1:0] deq_q_beat;
   input [M_DATA_W-1:0] deq_q_data;
   input deq_q_nonfinite;
+  input [NUM_ROWS-1:0] deq_tree_we;
+  input deq_tree_bank;
+  input [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
+  input [NUM_ROWS*POS_W-1:0] deq_tree_lo;
   output score_bank_free;
 
   // DECODED KEYS
@@ -85,6 +93,7 @@ module hh_score #(
   localparam MUL_LAT = FP32_MUL_SPLIT_LAT;  // scale multiply
   localparam SIDE_LAT = IN_LAT + DOT_LAT + ADD_LAT + MUL_LAT;  // SCORE_LAT
   localparam COMB_AT = IN_LAT + DOT_LAT;  // chunk values leave the rounding
+  localparam TREE_AT = 2;  // attend bits meet the tree rule
   localparam MUL_AT = COMB_AT + ADD_LAT;  // key sums enter the multiply
   localparam DIM_W = 9;
   localparam DOT_MAG_W = 39;
@@ -111,6 +120,8 @@ module hh_score #(
   wire [NUM_ROWS*POS_W-1:0] rec_lo = seq_score_rec[R_LO_LSB+:NUM_ROWS*POS_W];
   wire [NUM_ROWS*POS_W-1:0] rec_hi = seq_score_rec[R_HI_LSB+:NUM_ROWS*POS_W];
   wire [7:0] rec_smscale_exp = seq_score_rec[R_SMSCALE_LSB+23+:8];
+  wire rec_tree = seq_score_rec[R_TREE_BIT];
+  wire [POS_W-1:0] rec_prefix = seq_score_rec[R_PREFIX_LSB+:POS_W];
 
   // ELEMENT MASKS
   reg [DIM_W-1:0] rec_dim;
@@ -148,6 +159,8 @@ module hh_score #(
   reg score_bank_free_q;
   reg score_knf_acc_q;
   reg score_sm_nonfinite_q;  // a non-finite softmax scale flags every row
+  reg score_tree_q;
+  reg [POS_W-1:0] score_prefix_q;
 
   assign score_rec_pop = score_in_start;
 
@@ -161,6 +174,7 @@ module hh_score #(
       score_bank_free_q    <= 1'b0;
       score_knf_acc_q      <= 1'b0;
       score_sm_nonfinite_q <= 1'b0;
+      score_tree_q         <= 1'b0;
     end else begin
       if (score_in_start) begin
         score_sm_nonfinite_q <= (rec_smscale_exp == 8'hFF);
@@ -169,6 +183,7 @@ module hh_score #(
         score_rows_q         <= rec_rows;
         score_mask0_q        <= score_start_mask0;
         score_mask1_q        <= score_start_mask1;
+        score_tree_q         <= rec_tree;
       end
       // The bank is read only by chunks before the END, so it is free once END is in.
       score_bank_free_q <= score_in_end;
@@ -181,8 +196,9 @@ module hh_score #(
   // Bounds are data flops, meaningful from the START that loads them.
   always @(posedge clk) begin
     if (score_in_start) begin
-      score_lo_q <= rec_lo;
-      score_hi_q <= rec_hi;
+      score_lo_q     <= rec_lo;
+      score_hi_q     <= rec_hi;
+      score_prefix_q <= rec_prefix;
     end
   end
 
@@ -220,6 +236,8 @@ module hh_score #(
   // QUERY BANKS
   wire [NUM_ROWS*DOT_WIDTH*QELEM_W-1:0] score_query;
   wire [NUM_ROWS-1:0] score_query_nonfinite;
+  wire [NUM_ROWS*MASK_WORD_W-1:0] score_row_bitmap;
+  wire [NUM_ROWS*POS_W-1:0] score_row_lo;
 
   hh_score_qbank #(
       .NUM_ROWS (NUM_ROWS),
@@ -233,13 +251,19 @@ module hh_score #(
       .deq_q_beat        (deq_q_beat),
       .deq_q_data        (deq_q_data),
       .deq_q_nonfinite   (deq_q_nonfinite),
+      .deq_tree_we       (deq_tree_we),
+      .deq_tree_bank     (deq_tree_bank),
+      .deq_tree_bitmap   (deq_tree_bitmap),
+      .deq_tree_lo       (deq_tree_lo),
       .score_clear       (score_in_end),
       .score_clear_bank  (score_bank_q),
       .score_rd_bank     (score_bank_q),
       .score_rd_sel      (score_sel_s0),
       .score_rd_rows     (score_rows_q),
       .score_rd_query    (score_query),
-      .score_rd_nonfinite(score_query_nonfinite)
+      .score_rd_nonfinite(score_query_nonfinite),
+      .score_rd_bitmap   (score_row_bitmap),
+      .score_rd_lo       (score_row_lo)
   );
 
   // ATTEND BITS
@@ -250,6 +274,25 @@ module hh_score #(
           (deq_k_pos >= score_lo_q[r*POS_W+:POS_W]) && (deq_k_pos <= score_hi_q[r*POS_W+:POS_W]);
     end
   end
+
+  // TREE RULE
+  // The bounds above stay in the key's entry stage. The tree rule takes two stages
+  // of its own and joins the attend bits on their way to stage TREE_AT + 1.
+  wire [NUM_ROWS-1:0] score_tree_keep;
+
+  hh_score_tree #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_tree (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .key_valid  (score_in_data),
+      .key_pos    (deq_k_pos),
+      .pass_tree  (score_tree_q),
+      .pass_prefix(score_prefix_q),
+      .row_bitmap (score_row_bitmap),
+      .row_lo     (score_row_lo),
+      .tree_keep  (score_tree_keep)
+  );
 
   // SIDE PIPELINE
   wire [SD_W-1:0] score_side_in;
@@ -282,10 +325,21 @@ module hh_score #(
     end
   end
 
+  wire [NUM_ROWS-1:0] score_base_attend = score_side_dat_q[TREE_AT][SD_ATTEND_LSB+:NUM_ROWS];
+  reg [SD_W-1:SD_LAST_BIT] score_side_join;
+  always @(*) begin
+    score_side_join = score_side_dat_q[TREE_AT];
+    score_side_join[SD_ATTEND_LSB+:NUM_ROWS] = score_base_attend & score_tree_keep;
+  end
+
   always @(posedge clk) begin
     score_side_dat_q[1] <= score_side_in[SD_W-1:SD_LAST_BIT];
     for (t = 2; t <= SIDE_LAT; t = t + 1) begin
-      score_side_dat_q[t] <= score_side_dat_q[t-1];
+      if (t == TREE_AT + 1) begin
+        score_side_dat_q[t] <= score_side_join;
+      end else begin
+        score_side_dat_q[t] <= score_side_dat_q[t-1];
+      end
     end
     score_scale_q[1] <= deq_k_scale;
     for (t = 2; t <= MUL_AT; t = t + 1) begin

@@ -1,4 +1,4 @@
-// Two query banks in flops.
+// Two query banks in flops, with the tree-mask bitmaps and row bounds beside them.
 module hh_score_qbank #(
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
@@ -11,13 +11,19 @@ module hh_score_qbank #(
     deq_q_beat,
     deq_q_data,
     deq_q_nonfinite,
+    deq_tree_we,
+    deq_tree_bank,
+    deq_tree_bitmap,
+    deq_tree_lo,
     score_clear,
     score_clear_bank,
     score_rd_bank,
     score_rd_sel,
     score_rd_rows,
     score_rd_query,
-    score_rd_nonfinite
+    score_rd_nonfinite,
+    score_rd_bitmap,
+    score_rd_lo
 );
 
   `include "hh_defs.vh"
@@ -39,6 +45,10 @@ module hh_score_qbank #(
   input [QBEAT_W-1:0] deq_q_beat;
   input [M_DATA_W-1:0] deq_q_data;
   input deq_q_nonfinite;
+  input [NUM_ROWS-1:0] deq_tree_we;
+  input deq_tree_bank;
+  input [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
+  input [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
   // FLAG CLEAR ON RELEASE
   input score_clear;
@@ -50,6 +60,8 @@ module hh_score_qbank #(
   input [NUM_ROWS-1:0] score_rd_rows;  // rows of the pass, for the flags
   output [NUM_ROWS*DOT_WIDTH*ELEM_W-1:0] score_rd_query;
   output [NUM_ROWS-1:0] score_rd_nonfinite;
+  output [NUM_ROWS*MASK_WORD_W-1:0] score_rd_bitmap;
+  output [NUM_ROWS*POS_W-1:0] score_rd_lo;
 
   // QUERY NON-FINITE FLAGS
   reg [NUM_ROWS-1:0] score_qnf_q[0:1];
@@ -70,6 +82,24 @@ module hh_score_qbank #(
   end
 
   assign score_rd_nonfinite = score_qnf_q[score_rd_bank] & score_rd_rows;
+
+  // TREE-MASK ROWS
+  // Only the rows of a tree pass are written, and only a tree pass reads them.
+  reg [NUM_ROWS*MASK_WORD_W-1:0] score_bitmap_q[0:1];
+  reg [NUM_ROWS*POS_W-1:0] score_lo_q[0:1];
+  integer t;
+  always @(posedge clk) begin
+    for (t = 0; t < NUM_ROWS; t = t + 1) begin
+      if (deq_tree_we[t]) begin
+        score_bitmap_q[deq_tree_bank][t*MASK_WORD_W+:MASK_WORD_W] <=
+            deq_tree_bitmap[t*MASK_WORD_W+:MASK_WORD_W];
+        score_lo_q[deq_tree_bank][t*POS_W+:POS_W] <= deq_tree_lo[t*POS_W+:POS_W];
+      end
+    end
+  end
+
+  assign score_rd_bitmap = score_bitmap_q[score_rd_bank];
+  assign score_rd_lo = score_lo_q[score_rd_bank];
 
   // STORAGE
   // Each bank row is its own 4,096-bit array of 16 beats.

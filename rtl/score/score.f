@@ -1,4 +1,5 @@
 rtl/score/hh_score_qbank.v
+rtl/score/hh_score_tree.v
 rtl/score/hh_score_csa.v
 rtl/score/hh_score_dot.v
 rtl/score/hh_score_norm.v

@@ -368,6 +368,10 @@ module hh_top #(
   wire deq_q_nonfinite;
   wire deq_q_loaded;
   wire score_bank_free;
+  wire [NUM_ROWS-1:0] deq_tree_we;
+  wire deq_tree_bank;
+  wire [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
+  wire [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
   // SCORES
   wire score_valid;
@@ -816,6 +820,10 @@ module hh_top #(
       .deq_q_nonfinite  (deq_q_nonfinite),
       .deq_q_loaded     (deq_q_loaded),
       .score_bank_free  (score_bank_free),
+      .deq_tree_we      (deq_tree_we),
+      .deq_tree_bank    (deq_tree_bank),
+      .deq_tree_bitmap  (deq_tree_bitmap),
+      .deq_tree_lo      (deq_tree_lo),
       .kvf_k_valid      (kvf_k_valid),
       .kvf_k_kind       (kvf_k_kind),
       .kvf_k_tag        (kvf_k_tag),
@@ -863,6 +871,10 @@ module hh_top #(
       .deq_q_beat         (deq_q_beat),
       .deq_q_data         (deq_q_data),
       .deq_q_nonfinite    (deq_q_nonfinite),
+      .deq_tree_we        (deq_tree_we),
+      .deq_tree_bank      (deq_tree_bank),
+      .deq_tree_bitmap    (deq_tree_bitmap),
+      .deq_tree_lo        (deq_tree_lo),
       .score_bank_free    (score_bank_free),
       .deq_k_valid        (deq_k_valid),
       .deq_k_kind         (deq_k_kind),
