@@ -32,7 +32,13 @@ module hh_cover_chk #(
     row_diff,
     row_above,
     row_tail,
-    row_drop
+    row_drop,
+    score_tree,
+    score_rows,
+    tree_base_attend,
+    tree_cut_bitmap,
+    tree_cut_lo,
+    tree_high_bits
 );
 
   `include "hh_defs.vh"
@@ -74,6 +80,12 @@ module hh_cover_chk #(
   input logic row_above;
   input logic row_tail;
   input logic row_drop;
+  input logic score_tree;  // pass in hh_score
+  input logic [NUM_ROWS-1:0] score_rows;
+  input logic [NUM_ROWS-1:0] tree_base_attend;  // bounds alone, in step with the tree rule
+  input logic [NUM_ROWS-1:0] tree_cut_bitmap;
+  input logic [NUM_ROWS-1:0] tree_cut_lo;
+  input logic tree_high_bits;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -100,6 +112,8 @@ module hh_cover_chk #(
   cover property (job_take && job_type == JOB_PARTITION);
   c_job_merge :
   cover property (job_take && job_type == JOB_MERGE);
+  c_job_tree :
+  cover property (job_take && cmd_job[J_TSIZE_LSB+:TSIZE_W] != '0);
 
   c_head_dim_64 :
   cover property (job_take && job_hd == HD_64);
@@ -175,6 +189,36 @@ module hh_cover_chk #(
   c_window_skips_page :
   cover property (rec_windowed && !seq_wgt_rec[R_EMPTY_BIT] && rec_kfirst >= rec_page_keys);
 
+  // TREE PASSES
+  wire rec_tree = rec_take && seq_wgt_rec[R_TREE_BIT] && !seq_wgt_rec[R_EMPTY_BIT];
+
+  c_tree_pass :
+  cover property (rec_tree);
+  c_tree_head_dim_256 :
+  cover property (rec_tree && seq_wgt_rec[R_HD_LSB+:HD_W] == HD_256);
+  c_tree_dtype_bf16 :
+  cover property (rec_tree && seq_wgt_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_BF16);
+
+  c_tree_bitmap_above_size :
+  cover property (tree_high_bits);
+  c_tree_key_masked_by_bitmap :
+  cover property ((tree_base_attend & tree_cut_bitmap) != '0);
+  c_tree_key_cut_by_row_bound :
+  cover property ((tree_base_attend & tree_cut_lo) != '0);
+
+  // A row of a tree pass that attends nothing while another row attends a key
+  logic [NUM_ROWS-1:0] tree_attended_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tree_attended_q <= '0;
+    else if (score_valid && score_kind == KIND_START) tree_attended_q <= '0;
+    else if (score_valid && score_kind == KIND_DATA)
+      tree_attended_q <= tree_attended_q | score_attend;
+  end
+
+  c_tree_row_without_key :
+  cover property (score_valid && score_kind == KIND_END && score_tree && (tree_attended_q != '0) &&
+                  ((score_rows & ~tree_attended_q) != '0));
+
   // NON-FINITE KEY OVER A QUERY GROUP
   c_nonfinite_key_group :
   cover property (score_valid && score_kind == KIND_DATA && score_knonfinite && (&score_attend));
@@ -248,6 +292,8 @@ module hh_cover_chk #(
   cover property (cmpl_write && cmpl_code == ERR_OUT_WRITE);
   c_code_watchdog :
   cover property (cmpl_write && cmpl_code == ERR_WATCHDOG);
+  c_code_mask_read :
+  cover property (cmpl_write && cmpl_code == ERR_MASK_READ);
 
   // MALFORMED-DESCRIPTOR SUB-CODES
   c_subcode_opcode :
@@ -282,6 +328,18 @@ module hh_cover_chk #(
   cover property (cmpl_malformed && cmpl_subcode == MAL_SCALE_STRIDE);
   c_subcode_reserved :
   cover property (cmpl_malformed && cmpl_subcode == MAL_RESERVED);
+  c_subcode_tree_size :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_SIZE);
+  c_subcode_tree_job :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_JOB);
+  c_subcode_tree_length :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_LENGTH);
+  c_subcode_tree_position :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_POSITION);
+  c_subcode_tree_window :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_WINDOW);
+  c_subcode_tree_range :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_RANGE);
 
 endmodule
 
@@ -318,5 +376,11 @@ bind hh_top hh_cover_chk #(
     .row_diff(u_wgt.g_row[0].u_row.diff_fix_s4),
     .row_above(u_wgt.g_row[0].u_row.x_above),
     .row_tail(u_wgt.g_row[0].u_row.x_tail),
-    .row_drop(u_wgt.g_row[0].u_row.x_drop)
+    .row_drop(u_wgt.g_row[0].u_row.x_drop),
+    .score_tree(u_score.score_tree_q),
+    .score_rows(u_score.score_rows_q),
+    .tree_base_attend(u_score.score_base_attend),
+    .tree_cut_bitmap(u_score.u_tree.tree_cut_bitmap_s2),
+    .tree_cut_lo(u_score.u_tree.tree_cut_lo_s2),
+    .tree_high_bits(u_deq.u_qload.u_tree.tree_high_s1)
 );

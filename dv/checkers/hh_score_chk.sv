@@ -1,26 +1,36 @@
-// Bound assertions of hh_score: latency, marker order, records and query-bank use.
+// Bound assertions of hh_score: latency, marker order, records, query-bank use and the attend rule.
 module hh_score_chk #(
     parameter NUM_ROWS = 8
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                seq_score_rec_valid,
-    input logic                score_rec_pop,
-    input logic                deq_q_we,
-    input logic                deq_q_bank,
-    input logic                score_bank_free,
-    input logic                deq_k_valid,
-    input logic [         1:0] deq_k_kind,
-    input logic [         1:0] deq_k_tag,
-    input logic                deq_k_chunk,
-    input logic                deq_k_last,
-    input logic                score_valid,
-    input logic [         1:0] score_kind,
-    input logic [         1:0] score_tag,
-    input logic [NUM_ROWS-1:0] score_attend,
-    input logic                score_bank_q,
-    input logic                score_bank_next_q,
-    input logic [NUM_ROWS-1:0] score_rows_q
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   seq_score_rec_valid,
+    input logic                   score_rec_pop,
+    input logic                   deq_q_we,
+    input logic                   deq_q_bank,
+    input logic                   score_bank_free,
+    input logic                   deq_k_valid,
+    input logic [            1:0] deq_k_kind,
+    input logic [            1:0] deq_k_tag,
+    input logic [           23:0] deq_k_pos,
+    input logic                   deq_k_chunk,
+    input logic                   deq_k_last,
+    input logic [   NUM_ROWS-1:0] deq_tree_we,
+    input logic                   deq_tree_bank,
+    input logic                   score_valid,
+    input logic [            1:0] score_kind,
+    input logic [            1:0] score_tag,
+    input logic [   NUM_ROWS-1:0] score_attend,
+    input logic                   score_bank_q,
+    input logic                   score_bank_next_q,
+    input logic [   NUM_ROWS-1:0] score_rows_q,
+    input logic [NUM_ROWS*24-1:0] score_lo_q,
+    input logic [NUM_ROWS*24-1:0] score_hi_q,
+    input logic                   score_tree_q,
+    input logic [           23:0] score_prefix_q,
+    input logic [NUM_ROWS*64-1:0] score_row_bitmap,
+    input logic [NUM_ROWS*24-1:0] score_row_lo,
+    input logic [            6:0] rec_tsize
 );
 
   `include "hh_pipe.vh"
@@ -119,6 +129,58 @@ module hh_score_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (in_start |-> !in_pass) and (in_end |-> in_pass) and (in_data |-> in_pass));
 
+  // ATTEND RULE
+  // Recomputed at the key's entry from the pass bounds and the bank's tree rows,
+  // and compared when the key leaves. Outside tree passes this is the bound check alone.
+  logic [NUM_ROWS-1:0] rule_attend;
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      logic [23:0] lo;
+      logic [23:0] hi;
+      logic [23:0] lo_r;
+      logic [23:0] offset;
+      lo = score_lo_q[r*24+:24];
+      hi = score_hi_q[r*24+:24];
+      lo_r = score_row_lo[r*24+:24];
+      offset = deq_k_pos - score_prefix_q;
+      rule_attend[r] = score_rows_q[r] && in_data && (deq_k_pos >= lo) && (deq_k_pos <= hi);
+      if (score_tree_q) begin
+        rule_attend[r] = rule_attend[r] && (deq_k_pos >= lo_r) &&
+            ((deq_k_pos < score_prefix_q) || score_row_bitmap[r*64+offset[5:0]]);
+      end
+    end
+  end
+
+  logic [NUM_ROWS-1:0] rule_delayed[SCORE_LAT];
+  always_ff @(posedge clk) begin
+    rule_delayed[0] <= rule_attend;
+    for (int t = 1; t < SCORE_LAT; t++) rule_delayed[t] <= rule_delayed[t-1];
+  end
+
+  a_attend_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (history && score_valid && (score_kind == KIND_DATA_C)) |->
+      (score_attend == rule_delayed[SCORE_LAT-1]));
+
+  // TREE ROWS
+  // A tree key is decided on bitmaps without bits at or above N.
+  logic [6:0] pass_tsize;
+  always_ff @(posedge clk) begin
+    if (in_start) pass_tsize <= rec_tsize;
+  end
+
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
+    a_tree_bits_below_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (in_data && score_tree_q && score_rows_q[r]) |->
+        ((score_row_bitmap[r*64+:64] >> pass_tsize) == '0));
+  end
+
+  a_no_tree_write_to_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((deq_tree_we != '0) && (in_pass || in_start)) |->
+      (deq_tree_bank != (in_start ? score_bank_next_q : score_bank_q)));
+
   // KNOWN CONTROL
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -127,4 +189,9 @@ module hh_score_chk #(
 
 endmodule
 
-bind hh_score hh_score_chk #(.NUM_ROWS(NUM_ROWS)) u_chk (.*);
+bind hh_score hh_score_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_chk (
+    .*,
+    .rec_tsize(seq_score_rec[R_TSIZE_LSB+:TSIZE_W])
+);
