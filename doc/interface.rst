@@ -494,7 +494,11 @@ key j when all of these hold:
 
 A tree job's window is 0 or above 64, so the window never cuts a tree key. A
 chain tree, in which node n's bitmap has bits 0 to n set, attends exactly the
-keys of a prefill job with the same QPOS. A row of a tree job that attends no
+keys of a prefill job with the same QPOS. Its outputs are also bit-identical to
+that job's when both passes begin at the same key, as they do without a
+window. With a window the tree pass begins at PREFIX - W + 1 and the prefill
+pass at QPOS - W + 1, so keys can fall in other substreams and the outputs
+then differ within the accuracy of the arithmetic. A row of a tree job that attends no
 key writes zeros, or a partial state with the empty flag set, like any other
 row with no key.
 
