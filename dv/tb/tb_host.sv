@@ -78,6 +78,7 @@ module tb_host (
   int unsigned overlap_same;  // overlapped reads taken in the cycle of their write
   int unsigned overlap_next;  // and in the cycle after it
   bit no_skew;  // AW and W of the next writes go out together
+  logic [1:0] last_write_resp;  // response of the last register write
   longint unsigned release_cycle;  // cycle in which the last engine reset was released
 
   initial begin
@@ -85,6 +86,7 @@ module tb_host (
     overlap_reads = $test$plusargs("overlap_reads");
     overlap_lag = $test$plusargs("overlap_lag");
     no_skew = 1'b0;
+    last_write_resp = '0;
     release_cycle = 0;
     overlap_same = 0;
     overlap_next = 0;
@@ -242,7 +244,7 @@ module tb_host (
         REG_CRING_CONS, REG_KPOOL_BASE_LO, REG_KPOOL_BASE_HI, REG_VPOOL_BASE_LO,
         REG_VPOOL_BASE_HI, REG_POOL_PAGES, REG_PAGE_STRIDE, REG_KSCALE_BASE_LO,
         REG_KSCALE_BASE_HI, REG_VSCALE_BASE_LO, REG_VSCALE_BASE_HI, REG_SCALE_STRIDE,
-        REG_WDOG_LIMIT};
+        REG_WDOG_LIMIT, REG_MASK_BASE_LO, REG_MASK_BASE_HI};
   endfunction
 
   // With +overlap_reads a write to such a register goes out together with a read of
@@ -308,6 +310,7 @@ module tb_host (
     end else begin
       axl_write(offset, value, resp, write_cycle);
     end
+    last_write_resp = resp;
     if (verbose)
       $display("host: cycle %0d: write %h = %h answered %0d", cycle, offset, value, resp);
     if (resp != AXI_RESP_OKAY) begin
@@ -766,6 +769,14 @@ module tb_host (
       "reg": begin
         if ($sscanf(line, "%s %h %h", word, offset, value) != 3) fail({"bad line: ", line});
         reg_write(offset[11:0], value);
+      end
+      "reg_refused": begin
+        if ($sscanf(line, "%s %h %h", word, offset, value) != 3) fail({"bad line: ", line});
+        reg_write(offset[11:0], value);
+        if (last_write_resp != AXI_RESP_SLVERR) begin
+          fail($sformatf("register %h: write of %h answered %0d, expected SLVERR", offset, value,
+                         last_write_resp));
+        end
       end
       "expect_reg": begin
         if ($sscanf(line, "%s %h %h %h", word, offset, value, mask) != 4) begin

@@ -199,7 +199,8 @@ package tb_pkg;
   endfunction
 
   // Keys the job may read: whole slices of its KV heads in every page that holds a key of
-  // one of its rows. Descriptors that parse must reject get none.
+  // one of its rows. Descriptors that parse must reject get none. A tree job may read
+  // every page from its lower bound to LENGTH - 1, whatever its bitmaps name.
   function automatic void job_submit(logic [15:0] index, logic [511:0] desc);
     job_pages job = new();
     longint unsigned opcode = field(desc, 0, 0, 4);
@@ -215,6 +216,8 @@ package tb_pkg;
     longint unsigned part_count = field(desc, 4, 16, 16);
     longint unsigned part_first = field(desc, 5, 0, 16);
     longint unsigned kv_first = field(desc, 7, 0, 6);
+    longint unsigned tree_size = field(desc, 7, 8, 7);
+    bit tree = (opcode inside {2, 3}) && tree_size != 0;
     longint unsigned bt_addr = longint'(desc[256+:64]);
     longint unsigned page_size;
     longint unsigned first;
@@ -229,13 +232,20 @@ package tb_pkg;
     live_jobs.push_back(job);
     if (!(opcode inside {1, 2, 3}) || dtype > 2 || head_dim > 2 || page_code > 2 || length == 0)
       return;
-    if (opcode == 2 && (tokens == 0 || qpos + tokens > length)) return;
+    if ((opcode == 2 || tree) && (tokens == 0 || qpos + tokens > length)) return;
+    if (tree && (tree_size > 64 || tree_size > length || qpos + tree_size < length)) return;
+    if (tree && window != 0 && window <= 64) return;
     page_size = 64'd16 << page_code;
     job.slice_bytes = page_size * (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
 
     // key range of the rows
-    last = (opcode == 2) ? qpos + tokens - 1 : length - 1;
-    first = (opcode == 2) ? qpos : length - 1;
+    if (tree) begin
+      last  = length - 1;
+      first = length - tree_size;
+    end else begin
+      last  = (opcode == 2) ? qpos + tokens - 1 : length - 1;
+      first = (opcode == 2) ? qpos : length - 1;
+    end
     low = (window != 0 && first + 1 > window) ? first + 1 - window : 0;
     high = last;
     if (opcode == 3) begin
