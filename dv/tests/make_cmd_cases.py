@@ -14,29 +14,28 @@ KPOOL_BASE_LO, KPOOL_BASE_HI, VPOOL_BASE_LO, VPOOL_BASE_HI = 0x060, 0x064, 0x068
 POOL_PAGES, PAGE_STRIDE = 0x070, 0x074
 KSCALE_BASE_LO, KSCALE_BASE_HI, VSCALE_BASE_LO, VSCALE_BASE_HI = 0x078, 0x07C, 0x080, 0x084
 SCALE_STRIDE, WDOG_LIMIT = 0x088, 0x090
+MASK_BASE_LO, MASK_BASE_HI = 0x098, 0x09C
 OUTST_K, OUTST_V, OUTST_M = 0x0A0, 0x0A4, 0x0A8
 CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT = 0x0B0, 0x0B4, 0x0B8, 0x0BC
 JOBS_DONE, JOBS_FAILED = 0x0C0, 0x0C4
 
 
-def header_reset_values():
-    """Reset value of every register, by offset, from the C register header."""
-    offsets = {}
+def spec_reset_values():
+    """Reset value of every register, by offset, from the register table of the interface
+    specification."""
     values = {}
-    with open(os.path.join(HERE, "..", "..", "sw", "hh_regs.h")) as handle:
+    row = re.compile(r"0x([0-9A-F]{3})\s+(\w+)\s+(RO|RW|W1C)\s+(0x[0-9A-Fa-f]+|0)\s")
+    with open(os.path.join(HERE, "..", "..", "doc", "interface.rst")) as handle:
         for line in handle:
-            match = re.match(r"#define HH_REG_(\w+)\s+0x([0-9A-Fa-f]+)u", line)
+            match = row.match(line)
             if match:
-                offsets[match.group(1)] = int(match.group(2), 16)
-            match = re.match(r"#define HH_(\w+)_RESET\s+0x([0-9A-Fa-f]+)u", line)
-            if match:
-                values[match.group(1)] = int(match.group(2), 16)
-    if not offsets or set(offsets) != set(values):
-        raise SystemExit("hh_regs.h: every register needs exactly one reset value")
-    return {offsets[name]: values[name] for name in offsets}
+                values[int(match.group(1), 16)] = int(match.group(4), 16)
+    if VERSION not in values or MASK_BASE_HI not in values:
+        raise SystemExit("interface.rst: register table not found")
+    return values
 
 
-RESET_VALUES = header_reset_values()
+RESET_VALUES = spec_reset_values()
 READ_ONLY = [ID, VERSION, STATUS, DRING_TAIL, CRING_PROD, OUTST_K, OUTST_V, OUTST_M,
              CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT, JOBS_DONE, JOBS_FAILED]
 # Bits each read-write register keeps. Every other bit reads as zero.
@@ -63,11 +62,13 @@ READ_WRITE = {
     VSCALE_BASE_HI: 0xFFFF,
     SCALE_STRIDE: FULL & ~0xFF,
     WDOG_LIMIT: FULL,
+    MASK_BASE_LO: FULL & ~0xFFF,
+    MASK_BASE_HI: 0xFFFF,
 }
 IDLE_ONLY = [DRING_BASE_LO, DRING_BASE_HI, DRING_SIZE, CRING_BASE_LO, CRING_BASE_HI, CRING_SIZE,
              KPOOL_BASE_LO, KPOOL_BASE_HI, VPOOL_BASE_LO, VPOOL_BASE_HI, POOL_PAGES, PAGE_STRIDE,
              KSCALE_BASE_LO, KSCALE_BASE_HI, VSCALE_BASE_LO, VSCALE_BASE_HI, SCALE_STRIDE,
-             WDOG_LIMIT]
+             WDOG_LIMIT, MASK_BASE_LO, MASK_BASE_HI]
 STATUS_IDLE, STATUS_QUIET, STATUS_QUIESCED = 0x1, 0x4, 0x8
 IRQ_CMPL, IRQ_JOB_ERR, IRQ_IDLE = 0x1, 0x2, 0x8
 
@@ -131,6 +132,10 @@ class Case:
 
     def reg(self, offset, value):
         self.script.append(f"reg {offset:03X} {value:X}")
+
+    def refused(self, offset, value):
+        """Register write that must be answered SLVERR."""
+        self.script.append(f"reg_refused {offset:03X} {value:X}")
 
     def expect_reg(self, offset, value, mask=0xFFFFFFFF):
         self.script.append(f"expect_reg {offset:03X} {value:X} {mask:X}")
@@ -265,11 +270,54 @@ def case_reg_access():
     case.reg(DRING_BASE_LO, DRING_BASE)
     case.reg(CTRL, 1)
     for offset in IDLE_ONLY:
-        case.reg(offset, pattern)
+        case.refused(offset, pattern)
         case.expect_reg(offset, DRING_BASE if offset == DRING_BASE_LO else 0)
     case.reg(CTRL, 0)
     case.reg(DRING_BASE_LO, pattern)
     case.expect_reg(DRING_BASE_LO, pattern & READ_WRITE[DRING_BASE_LO])
+    return case
+
+
+def case_reg_idle_only():
+    # Write responses take over 2,000 cycles, so a length-0 job is still in flight when
+    # ENABLE is cleared. Idle-only registers refuse writes until its entry is written.
+    case = Case("reg_idle_only")
+    case.settings += ["seed 15", "lat 100 200 2000 2500", "timeout 100000"]
+    case.slot(0, desc(tag=0xA00))
+    case.zero_output(0)
+    case.expect_cmpl.append(completion(0xA00, 0))
+    mask_base = 0x0000_7FFF_F123_4000
+    case.setup(dring_log2=2, cring_log2=2, enable=False)
+    case.reg(MASK_BASE_LO, mask_base & FULL | 0xABC)
+    case.reg(MASK_BASE_HI, mask_base >> 32 | 0x5A5A_0000)
+    case.expect_reg(MASK_BASE_LO, mask_base & FULL)
+    case.expect_reg(MASK_BASE_HI, mask_base >> 32)
+
+    # refused while the job is in flight with ENABLE clear
+    case.reg(CTRL, 1)
+    case.line("submit 1")
+    case.line("wait 4600")
+    case.reg(CTRL, 0)
+    case.expect_reg(STATUS, 0, STATUS_IDLE)
+    case.expect_reg(CRING_PROD, 0, 0xFFFF)
+    held = {DRING_BASE_LO: DRING_BASE, DRING_SIZE: 2, CRING_BASE_LO: CRING_BASE, CRING_SIZE: 2,
+            KPOOL_BASE_LO: KPOOL_BASE, VPOOL_BASE_LO: VPOOL_BASE, POOL_PAGES: POOL,
+            PAGE_STRIDE: STRIDE, KSCALE_BASE_LO: KSCALE_BASE, VSCALE_BASE_LO: VSCALE_BASE,
+            SCALE_STRIDE: SCALES, MASK_BASE_LO: mask_base & FULL, MASK_BASE_HI: mask_base >> 32}
+    for offset in IDLE_ONLY:
+        case.refused(offset, ~held.get(offset, 0) & READ_WRITE[offset])
+        case.expect_reg(offset, held.get(offset, 0))
+    case.expect_reg(STATUS, 0, STATUS_IDLE)
+    case.expect_reg(CRING_PROD, 0, 0xFFFF)
+
+    # taken again once idle
+    case.line("wait_cmpl 1")
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(MASK_BASE_LO, 0xFFFF_F000)
+    case.reg(MASK_BASE_HI, 0xFFFF)
+    case.expect_reg(MASK_BASE_LO, 0xFFFF_F000)
+    case.expect_reg(MASK_BASE_HI, 0xFFFF)
+    case.expect_reg(JOBS_DONE, 1)
     return case
 
 
@@ -866,7 +914,8 @@ def case_reset_access():
 
 
 def main():
-    for build in (case_reg_reset, case_reg_access, case_malformed_only, case_ring_wrap,
+    for build in (case_reg_reset, case_reg_access, case_reg_idle_only, case_malformed_only,
+                  case_ring_wrap,
                   case_ring_index_wrap,
                   case_cmpl_order, case_irq, case_quiesce, case_reset_mid, case_ring_errors,
                   case_ring_stop, case_drain, case_ring_config, case_watchdog_charge,
