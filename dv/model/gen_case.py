@@ -1300,6 +1300,14 @@ SCENARIOS.update({
 })
 
 
+# SCENARIOS OF THE TREE-MASK FAULTS
+# The scenario modules import this one, which may be running as the main script.
+sys.modules.setdefault("gen_case", sys.modules[__name__])
+from gen_tree_faults import SCENARIOS as TREE_FAULT_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(TREE_FAULT_SCENARIOS)
+
+
 def build(name, seed=None):
     builder, default_seed = SCENARIOS[name]
     case = builder(default_seed if seed is None else seed)
