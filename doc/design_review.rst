@@ -7,7 +7,8 @@ review of the plan added R2-1 and R2-2. Our own architecture, interface and
 arithmetic notes change the plan in places, so they were reviewed the same way
 (R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model,
 F-2 while the ring registers were specified in full, and F-3 and F-4 by the
-layout. Each
+layout. The tree-mask extension was reviewed the same way before design work
+(TM-1 and TM-2). Each
 row gives the failing case, its severity, the fix or the reason for none, and
 the test or run that covers it. The status column says whether that test
 exists and passes in the current tree; the known-issues list in the README
@@ -325,3 +326,34 @@ carries every row that is not yet covered.
      - ``make pnr`` (BC hold met by 11.1 ps, WC hold by 68.4 ps, no router
        violation)
      - passes
+   * - TM-1
+     - A partition tree job with LENGTH 1,000, N = 64 (PREFIX 936), G = 1,
+       T = 8 and QPOS 999 passed every check, because only prefill jobs were
+       held to QPOS + T <= LENGTH. Its nodes 63 to 70 take record bytes 504 to
+       567, so the bitmap burst runs into the next record (and across 4 KB when
+       the record is the last of its 4 KB block), rows 1 to 7 use another
+       tree's bitmaps, and the merge turns their states into outputs with no
+       error.
+     - high
+     - Check 10 (POSITION) holds every tree job, partition jobs included, to
+       QPOS + T <= LENGTH.
+     - ``tree_malformed`` (that job rejected with POSITION and no read, with
+       ``+no_job_reads``), and ``tree_parse_edges`` (the same job at QPOS 992,
+       which ends on the last key, run and merged)
+     - not yet run against the RTL
+   * - TM-2
+     - A prefill tree job with LENGTH 4,160, N = 64, 16-token pages and T = 8
+       checks nodes 0 to 7 of a breadth-first tree, whose bitmaps name only
+       tree tokens 0 to 7 (page 256). Entries 257 to 259 hold no attended key
+       but are walked and read, because the bitmaps arrive after the walk has
+       begun, and entry 259 out of the pool aborts a job that the page rule of
+       other jobs would let complete.
+     - low
+     - The interface note states that a tree pass needs every entry that holds
+       a key from lo to LENGTH - 1, whatever its bitmaps name, and bases its
+       read-once and out-of-pool rules on those bounds.
+     - ``tree_out_of_pool`` (that job with entry 259 out of the pool, expecting
+       BT_OUT_OF_POOL, no read of the page and the next job within 2,000
+       cycles), and the testbench's read-once check, which lists those pages
+       for every tree job in every test
+     - not yet run against the RTL
