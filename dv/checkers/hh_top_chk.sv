@@ -498,9 +498,9 @@ module hh_top_chk (
     else $error("completion for descriptor %0d, head at %0d", dindex, dring_head);
     a_cmpl_fields :
     assert (entry[M_DATA_W-1:64] == '0 && entry[23:18] == '0 && entry[47:40] == '0 &&
-            entry[C_ERROR_BIT] == (code != ERR_NONE) && code <= ERR_WATCHDOG &&
+            entry[C_ERROR_BIT] == (code != ERR_NONE) && code <= ERR_MASK_READ &&
             (subcode == MAL_NONE || code == ERR_DESC_MALFORMED) &&
-            (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_RESERVED)))
+            (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_TREE_RANGE)))
     else $error("completion %0d has bad fields: %h", cmpl_count, entry[63:0]);
     cmpl_count++;
   endtask
