@@ -340,7 +340,7 @@ carries every row that is not yet covered.
      - ``tree_malformed`` (that job rejected with POSITION and no read, with
        ``+no_job_reads``), and ``tree_parse_edges`` (the same job at QPOS 992,
        which ends on the last key, run and merged)
-     - not yet run against the RTL
+     - passes
    * - TM-2
      - A prefill tree job with LENGTH 4,160, N = 64, 16-token pages and T = 8
        checks nodes 0 to 7 of a breadth-first tree, whose bitmaps name only
@@ -356,4 +356,4 @@ carries every row that is not yet covered.
        BT_OUT_OF_POOL, no read of the page and the next job within 2,000
        cycles), and the testbench's read-once check, which lists those pages
        for every tree job in every test
-     - not yet run against the RTL
+     - passes
