@@ -1300,6 +1300,15 @@ SCENARIOS.update({
 })
 
 
+# SCENARIOS OF TREE JOBS
+# The scenario files import this one, so it is named before they load, also when it runs
+# as the main script.
+sys.modules.setdefault("gen_case", sys.modules[__name__])
+import gen_tree  # noqa: E402
+
+SCENARIOS.update(gen_tree.SCENARIOS)
+
+
 def build(name, seed=None):
     builder, default_seed = SCENARIOS[name]
     case = builder(default_seed if seed is None else seed)
