@@ -215,7 +215,6 @@ package tb_pkg;
     longint unsigned part_count = field(desc, 4, 16, 16);
     longint unsigned part_first = field(desc, 5, 0, 16);
     longint unsigned kv_first = field(desc, 7, 0, 6);
-    longint unsigned tree_size = field(desc, 7, 8, 7);
     longint unsigned bt_addr = longint'(desc[256+:64]);
     longint unsigned page_size;
     longint unsigned first;
@@ -231,23 +230,12 @@ package tb_pkg;
     if (!(opcode inside {1, 2, 3}) || dtype > 2 || head_dim > 2 || page_code > 2 || length == 0)
       return;
     if (opcode == 2 && (tokens == 0 || qpos + tokens > length)) return;
-    if (tree_size != 0) begin
-      if (opcode == 1 || tree_size > 64 || tree_size > length) return;
-      if (qpos + tokens > length || qpos + tree_size < length) return;
-      if (window != 0 && window <= 64) return;
-    end
     page_size = 64'd16 << page_code;
     job.slice_bytes = page_size * (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
 
     // key range of the rows
     last = (opcode == 2) ? qpos + tokens - 1 : length - 1;
     first = (opcode == 2) ? qpos : length - 1;
-
-    // A tree job takes its pages from the bounds of the whole tree, whatever its bitmaps name.
-    if (tree_size != 0) begin
-      last  = length - 1;
-      first = length - tree_size;
-    end
     low = (window != 0 && first + 1 > window) ? first + 1 - window : 0;
     high = last;
     if (opcode == 3) begin
