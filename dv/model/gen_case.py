@@ -1127,6 +1127,15 @@ SCENARIOS.update({
 })
 
 
+# SCENARIOS OF TREE JOBS
+# The scenario files import this one, so it is named before they load, also when it runs
+# as the main script.
+sys.modules.setdefault("gen_case", sys.modules[__name__])
+import gen_tree  # noqa: E402
+
+SCENARIOS.update(gen_tree.SCENARIOS)
+
+
 # SCENARIOS OF THE PORT CHECKS
 
 
@@ -1298,15 +1307,6 @@ SCENARIOS.update({
     "kv_stall_errors": (scenario_kv_stall_errors, 60),
     "kv_stall_reset": (scenario_kv_stall_reset, 61),
 })
-
-
-# SCENARIOS OF TREE JOBS
-# The scenario files import this one, so it is named before they load, also when it runs
-# as the main script.
-sys.modules.setdefault("gen_case", sys.modules[__name__])
-import gen_tree  # noqa: E402
-
-SCENARIOS.update(gen_tree.SCENARIOS)
 
 
 def build(name, seed=None):
