@@ -112,13 +112,14 @@ def clone_sequence(case, seq, smode=HEAD):
     bt_addr = case.alloc(max(4 * len(pages), 4), 32)
     case.mem.write_u32(bt_addr, np.array(pages, dtype=np.uint32))
     span = seq.heads * seq.page_size * seq.head_dim * fp.element_bytes(seq.dtype)
+    scale_span = seq.heads * seq.page_size * 4
     for old, new in zip(seq.pages, pages):
         for pool in (regs.kpool_base, regs.vpool_base):
             data = case.mem.read(pool + old * regs.page_stride, span)
             case.mem.write(pool + new * regs.page_stride, data)
         if smode == TOKEN:
             for scales in (regs.kscale_base, regs.vscale_base):
-                data = case.mem.read(scales + old * regs.scale_stride, seq.heads * seq.page_size * 4)
+                data = case.mem.read(scales + old * regs.scale_stride, scale_span)
                 case.mem.write(scales + new * regs.scale_stride, data)
     return Sequence(seq.length, seq.page_size, seq.dtype, seq.head_dim, seq.heads, pages,
                     bt_addr)
