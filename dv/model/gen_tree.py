@@ -194,9 +194,12 @@ def scenario_tree_chain(seed):
     merge, over copies of the same data with the same queries."""
     case = TreeCase(seed)
     pairs = []
+    used = set()
 
     def pair(seq, size, node, smode=None, **options):
-        tree = case.submit(tree_job(case, seq, size, record, node, smode=smode, **options))
+        own = clone_sequence(case, seq, smode) if id(seq) in used else seq
+        used.add(id(seq))
+        tree = case.submit(tree_job(case, own, size, record, node, smode=smode, **options))
         copy = clone_sequence(case, seq, smode)
         opcode = options.pop("opcode", PREFILL)
         if opcode == PARTITION:
