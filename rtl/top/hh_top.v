@@ -368,6 +368,10 @@ module hh_top #(
   wire deq_q_nonfinite;
   wire deq_q_loaded;
   wire score_bank_free;
+  wire [NUM_ROWS-1:0] deq_tree_we;
+  wire deq_tree_bank;
+  wire [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
+  wire [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
   // SCORES
   wire score_valid;
@@ -418,7 +422,9 @@ module hh_top #(
   );
 
   // COMMAND AND REGISTERS
-  hh_cmd u_cmd (
+  hh_cmd #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_cmd (
       .clk               (clk),
       .rst_n             (rst_n_sync),
       .axl_awvalid       (axl_awvalid),
@@ -661,8 +667,7 @@ module hh_top #(
 
   // SEQUENCER
   hh_seq #(
-      .NUM_ROWS (NUM_ROWS),
-      .DOT_WIDTH(DOT_WIDTH)
+      .NUM_ROWS(NUM_ROWS)
   ) u_seq (
       .clk                (clk),
       .rst_n              (rst_n_sync),
@@ -816,6 +821,10 @@ module hh_top #(
       .deq_q_nonfinite  (deq_q_nonfinite),
       .deq_q_loaded     (deq_q_loaded),
       .score_bank_free  (score_bank_free),
+      .deq_tree_we      (deq_tree_we),
+      .deq_tree_bank    (deq_tree_bank),
+      .deq_tree_bitmap  (deq_tree_bitmap),
+      .deq_tree_lo      (deq_tree_lo),
       .kvf_k_valid      (kvf_k_valid),
       .kvf_k_kind       (kvf_k_kind),
       .kvf_k_tag        (kvf_k_tag),
@@ -863,6 +872,10 @@ module hh_top #(
       .deq_q_beat         (deq_q_beat),
       .deq_q_data         (deq_q_data),
       .deq_q_nonfinite    (deq_q_nonfinite),
+      .deq_tree_we        (deq_tree_we),
+      .deq_tree_bank      (deq_tree_bank),
+      .deq_tree_bitmap    (deq_tree_bitmap),
+      .deq_tree_lo        (deq_tree_lo),
       .score_bank_free    (score_bank_free),
       .deq_k_valid        (deq_k_valid),
       .deq_k_kind         (deq_k_kind),
