@@ -235,6 +235,7 @@ package tb_pkg;
     if ((opcode == 2 || tree) && (tokens == 0 || qpos + tokens > length)) return;
     if (tree && (tree_size > 64 || tree_size > length || qpos + tree_size < length)) return;
     if (tree && window != 0 && window <= 64) return;
+    if (opcode == 1 && tree_size != 0) return;
     page_size = 64'd16 << page_code;
     job.slice_bytes = page_size * (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
 
