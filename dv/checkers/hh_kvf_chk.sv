@@ -187,16 +187,18 @@ module hh_kvf_chk #(
 
   a_k_reset_idle :
   assert property (disable iff (1'b0) powered && !rst_n
-      |-> !kvf_k_rready && !u_kport.cap_valid_q && !kvf_k_arvalid && !u_kport.skid_valid_q);
+      |-> !kvf_k_rready && !u_kport.cap_valid_q && !kvf_k_arvalid
+      && !u_kport.u_ar_slice.skid_valid_q);
   a_v_reset_idle :
   assert property (disable iff (1'b0) powered && !rst_n
-      |-> !kvf_v_rready && !u_vport.cap_valid_q && !kvf_v_arvalid && !u_vport.skid_valid_q);
+      |-> !kvf_v_rready && !u_vport.cap_valid_q && !kvf_v_arvalid
+      && !u_vport.u_ar_slice.skid_valid_q);
 
   // A BURST IN THE SKID REGISTER WAITS BEHIND THE ONE PRESENTED
   a_k_skid :
-  assert property (u_kport.skid_valid_q |-> kvf_k_arvalid);
+  assert property (u_kport.u_ar_slice.skid_valid_q |-> kvf_k_arvalid);
   a_v_skid :
-  assert property (u_vport.skid_valid_q |-> kvf_v_arvalid);
+  assert property (u_vport.u_ar_slice.skid_valid_q |-> kvf_v_arvalid);
 
   // REORDER BUFFER OWNERSHIP
   a_k_park :

@@ -11,10 +11,8 @@ module hh_kvf_ids_chk (
     input logic rlast,
     input logic [5:0] outst,
     input logic [31:0] id_free_q,
-    input logic ar_valid_q,
-    input logic [4:0] ar_id_q,
-    input logic skid_valid_q,
-    input logic [4:0] skid_id_q,
+    input logic skid_valid,
+    input logic [4:0] skid_id,
     input logic cap_valid_q,
     input logic cap_last_q,
     input logic [4:0] cap_id_q,
@@ -53,17 +51,17 @@ module hh_kvf_ids_chk (
   a_held_taken :
   assert property ((held_q & id_free_q) == '0);
   a_ar_id_taken :
-  assert property (ar_valid_q |-> !id_free_q[ar_id_q] && !held_q[ar_id_q]);
+  assert property (arvalid |-> !id_free_q[arid] && !held_q[arid]);
   a_skid_id_taken :
-  assert property (skid_valid_q |-> ar_valid_q && !id_free_q[skid_id_q] && !held_q[skid_id_q]
-      && skid_id_q != ar_id_q);
+  assert property (skid_valid |-> arvalid && !id_free_q[skid_id] && !held_q[skid_id]
+      && skid_id != arid);
   a_cap_last_id :
   assert property (cap_valid_q && cap_last_q |-> !held_q[cap_id_q] && !id_free_q[cap_id_q]);
   a_cap_open_id :
   assert property (cap_valid_q && !cap_last_q |-> held_q[cap_id_q]);
   a_cap_id_apart :
-  assert property (cap_valid_q |-> !(ar_valid_q && ar_id_q == cap_id_q)
-      && !(skid_valid_q && skid_id_q == cap_id_q));
+  assert property (cap_valid_q |-> !(arvalid && arid == cap_id_q)
+      && !(skid_valid && skid_id == cap_id_q));
   a_wq_start :
   assert property (wq_start_q < 3'd6);
 
@@ -73,4 +71,8 @@ module hh_kvf_ids_chk (
 
 endmodule
 
-bind hh_kvf_port hh_kvf_ids_chk u_ids_chk (.*);
+bind hh_kvf_port hh_kvf_ids_chk u_ids_chk (
+    .skid_valid(u_ar_slice.skid_valid_q),
+    .skid_id(u_ar_slice.skid_data_q[ADDR_W+AXI_LEN_W+:KV_ID_W]),
+    .*
+);

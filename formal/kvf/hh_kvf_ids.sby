@@ -13,9 +13,9 @@ count: abc pdr
 store: smtbmc
 
 [script]
-ids: read_slang -DPROVE_IDS -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
-count: read_slang -DPROVE_COUNT -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
-store: read_slang -DPROVE_STORE -I . fakeram7_64x256.v hh_ram_sp.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
+ids: read_slang -DPROVE_IDS -I . fakeram7_64x256.v hh_ram_sp.v hh_skid.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
+count: read_slang -DPROVE_COUNT -I . fakeram7_64x256.v hh_ram_sp.v hh_skid.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
+store: read_slang -DPROVE_STORE -I . fakeram7_64x256.v hh_ram_sp.v hh_skid.v hh_kvf_port.v hh_kvf_ids_prove.sv --top hh_kvf_ids_prove
 prep -top hh_kvf_ids_prove
 flatten
 ids: cutpoint t:$mem_v2
@@ -29,5 +29,6 @@ async2sync
 ../../rtl/include/hh_defs.vh
 ../../dv/models/fakeram7_64x256.v
 ../../rtl/common/hh_ram_sp.v
+../../rtl/common/hh_skid.v
 ../../rtl/kvf/hh_kvf_port.v
 hh_kvf_ids_prove.sv

@@ -131,21 +131,22 @@ module hh_kvf_ids_prove (
   // entry for every beat that may still reach it and a start within its depth.
   reg store_inv;
   reg [3:0] wq_used;
+  wire [4:0] skid_id = dut.u_ar_slice.skid_data_q[60:56];  // above address and length
 
   always @(*) begin
     store_inv = 1'b1;
     for (i = 0; i < KV_IDS; i = i + 1) begin
       if (held_q[i] && dut.id_free_q[i]) store_inv = 1'b0;
     end
-    if (dut.ar_valid_q && (dut.id_free_q[dut.ar_id_q] || held_q[dut.ar_id_q])) store_inv = 1'b0;
-    if (dut.skid_valid_q && (!dut.ar_valid_q || dut.id_free_q[dut.skid_id_q]
-        || held_q[dut.skid_id_q] || (dut.skid_id_q == dut.ar_id_q)))
+    if (arvalid && (dut.id_free_q[arid] || held_q[arid])) store_inv = 1'b0;
+    if (dut.u_ar_slice.skid_valid_q && (!arvalid || dut.id_free_q[skid_id]
+        || held_q[skid_id] || (skid_id == arid)))
       store_inv = 1'b0;
     if (dut.cap_valid_q) begin
       if (dut.cap_last_q && (held_q[dut.cap_id_q] || dut.id_free_q[dut.cap_id_q])) store_inv = 1'b0;
       if (!dut.cap_last_q && !held_q[dut.cap_id_q]) store_inv = 1'b0;
-      if (dut.ar_valid_q && (dut.ar_id_q == dut.cap_id_q)) store_inv = 1'b0;
-      if (dut.skid_valid_q && (dut.skid_id_q == dut.cap_id_q)) store_inv = 1'b0;
+      if (arvalid && (arid == dut.cap_id_q)) store_inv = 1'b0;
+      if (dut.u_ar_slice.skid_valid_q && (skid_id == dut.cap_id_q)) store_inv = 1'b0;
     end
     if (dut.wq_start_q > 3'd5) store_inv = 1'b0;
     wq_used = 4'd0;

@@ -50,6 +50,7 @@ module hh_kvf_port (
   localparam B_ROB_LSB = B_LEN_LSB + BLEN_W;
   localparam B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
   localparam BURST_W = B_OFFSET_LSB + ADDR_W;
+  localparam AR_W = ADDR_W + AXI_LEN_W + KV_ID_W;
 
   input clk;
   input rst_n;
@@ -130,21 +131,6 @@ module hh_kvf_port (
   reg [ROB_ADDR_W-1:0] id_base_q[0:KV_IDS-1];
   reg [BLEN_W-1:0] id_count_q[0:KV_IDS-1];
 
-  // AR SLICE
-  // The output register is refilled from the skid register first. ARREADY enables
-  // only these two registers, and a burst is issued whenever the skid register is
-  // empty.
-  reg ar_valid_q;
-  reg [ADDR_W-1:0] ar_addr_q;
-  reg [KV_ID_W-1:0] ar_id_q;
-  reg [AXI_LEN_W-1:0] ar_len_q;
-  reg skid_valid_q;
-  reg [ADDR_W-1:0] skid_addr_q;
-  reg [KV_ID_W-1:0] skid_id_q;
-  reg [AXI_LEN_W-1:0] skid_len_q;
-  reg ar_taken_q;
-  reg [KV_ID_W-1:0] ar_taken_id_q;
-
   // SKIP WALK
   // Bursts of an aborted job are not issued, but their beats are marked resident one
   // per cycle so that the consumer passes them in order.
@@ -152,57 +138,16 @@ module hh_kvf_port (
   reg [ROB_ADDR_W-1:0] skip_addr_q;
   reg [BLEN_W-1:0] skip_left_q;
 
-  wire ar_load = !ar_valid_q || arready;
   wire skip_step = skip_active_q && !resident_q[skip_addr_q];
   wire head_aborted = abort_vec[burst_tag];
-  wire issue = burst_valid && !skip_active_q && !skid_valid_q && id_any && !head_aborted;
+  wire ar_room;
+  wire ar_request = burst_valid && !skip_active_q && id_any && !head_aborted;
+  wire issue = ar_request && ar_room;
   wire skip_start = burst_valid && !skip_active_q && head_aborted;
   wire [ADDR_W-1:0] issue_addr = pool_base + burst_offset;
   wire [AXI_LEN_W-1:0] issue_len = {{(AXI_LEN_W - BLEN_W) {1'b0}}, burst_len};
 
-  assign burst_pop   = issue || skip_start;
-  assign arvalid     = ar_valid_q;
-  assign araddr      = ar_addr_q;
-  assign arid        = ar_id_q;
-  assign arlen       = ar_len_q;
-  assign ar_taken    = ar_taken_q;
-  assign ar_taken_id = ar_taken_id_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q    <= 1'b0;
-      ar_id_q       <= {KV_ID_W{1'b0}};
-      skid_valid_q  <= 1'b0;
-      skid_id_q     <= {KV_ID_W{1'b0}};
-      ar_taken_q    <= 1'b0;
-      ar_taken_id_q <= {KV_ID_W{1'b0}};
-    end else begin
-      if (ar_load) begin
-        ar_valid_q   <= skid_valid_q || issue;
-        ar_id_q      <= skid_valid_q ? skid_id_q : id_pick;
-        skid_valid_q <= 1'b0;
-      end else if (issue) begin
-        skid_valid_q <= 1'b1;
-      end
-      if (!skid_valid_q) begin
-        skid_id_q <= id_pick;
-      end
-      ar_taken_q    <= ar_valid_q && arready;
-      ar_taken_id_q <= ar_id_q;
-    end
-  end
-
-  // Qualified by ar_valid_q and skid_valid_q
-  always @(posedge clk) begin
-    if (ar_load) begin
-      ar_addr_q <= skid_valid_q ? skid_addr_q : issue_addr;
-      ar_len_q  <= skid_valid_q ? skid_len_q : issue_len;
-    end
-    if (!skid_valid_q) begin
-      skid_addr_q <= issue_addr;
-      skid_len_q  <= issue_len;
-    end
-  end
+  assign burst_pop = issue || skip_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,6 +164,37 @@ module hh_kvf_port (
       if (skip_left_q == {BLEN_W{1'b0}}) begin
         skip_active_q <= 1'b0;
       end
+    end
+  end
+
+  // AR SLICE
+  wire [AR_W-1:0] ar_head;
+  reg [KV_ID_W-1:0] ar_taken_id_q;
+
+  hh_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_request),
+      .in_ready (ar_room),
+      .in_data  ({id_pick, issue_len, issue_addr}),
+      .out_valid(arvalid),
+      .out_ready(arready),
+      .out_data (ar_head),
+      .out_taken(ar_taken)
+  );
+
+  assign araddr      = ar_head[ADDR_W-1:0];
+  assign arlen       = ar_head[ADDR_W+:AXI_LEN_W];
+  assign arid        = ar_head[ADDR_W+AXI_LEN_W+:KV_ID_W];
+  assign ar_taken_id = ar_taken_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_taken_id_q <= {KV_ID_W{1'b0}};
+    end else begin
+      ar_taken_id_q <= arid;
     end
   end
 
@@ -304,7 +280,7 @@ module hh_kvf_port (
       end
     end else begin
       case ({
-        ar_taken_q, r_done
+        ar_taken, r_done
       })
         2'b10:   outst_q <= outst_q + 1'b1;
         2'b01:   outst_q <= outst_q - 1'b1;

@@ -3,6 +3,7 @@
 -f rtl/common/ram.f
 -f rtl/kvf/kvf.f
 dv/models/fakeram7_64x256.v
+dv/checkers/hh_skid_chk.sv
 dv/checkers/hh_kvf_chk.sv
 dv/checkers/hh_kvf_ahead_chk.sv
 dv/checkers/hh_kvf_slot_chk.sv
