@@ -1,7 +1,6 @@
 // Bound checker of hh_mrg: M-port bursts and handshakes, row slots, job-done order.
 module hh_mrg_chk #(
-    parameter NUM_ROWS  = 8,
-    parameter DOT_WIDTH = 128
+    parameter NUM_ROWS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -171,7 +170,4 @@ module hh_mrg_chk #(
 
 endmodule
 
-bind hh_mrg hh_mrg_chk #(
-    .NUM_ROWS (NUM_ROWS),
-    .DOT_WIDTH(DOT_WIDTH)
-) u_chk (.*);
+bind hh_mrg hh_mrg_chk #(.NUM_ROWS(NUM_ROWS)) u_chk (.*);

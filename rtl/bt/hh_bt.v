@@ -1,9 +1,7 @@
 // Block-table walker with the pool check and page prefetch buffer.
 module hh_bt #(
-    /* verilator lint_off UNUSEDPARAM */
     // Only sizes the pass-record fields of the stream include file.
     parameter NUM_ROWS = 8
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,

@@ -1,5 +1,6 @@
 // Block-table walk planner.
 module hh_bt_plan #(
+    // Only sizes the pass-record fields of the stream include file.
     parameter NUM_ROWS = 8,
     parameter STAGE_BEATS = 16
 ) (

@@ -1,5 +1,6 @@
 // Block-table unpacker and pool check.
 module hh_bt_unpack #(
+    // Only sizes the pass-record fields of the stream include file.
     parameter NUM_ROWS = 8
 ) (
     clk,

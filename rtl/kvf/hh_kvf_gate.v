@@ -1,5 +1,6 @@
 // Entry gate with one reorder-buffer read per cycle.
 module hh_kvf_gate #(
+    // Only sizes the pass-record fields of the stream include file.
     parameter NUM_ROWS = 8
 ) (
     clk,

@@ -1,10 +1,6 @@
 // Merge and write-back unit.
 module hh_mrg #(
-    parameter NUM_ROWS  = 8,
-    /* verilator lint_off UNUSEDPARAM */
-    // Kept so that every unit takes the same parameters from the top.
-    parameter DOT_WIDTH = 128
-    /* verilator lint_on UNUSEDPARAM */
+    parameter NUM_ROWS = 8
 ) (
     clk,
     rst_n,

@@ -1,5 +1,6 @@
 // One row of the output array.
 module hh_out_row #(
+    // Only sizes the pass-record fields of the stream include file.
     parameter NUM_ROWS  = 8,
     parameter DOT_WIDTH = 128
 ) (

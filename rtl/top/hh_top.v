@@ -694,7 +694,9 @@ module hh_top #(
   );
 
   // BLOCK-TABLE WALKER
-  hh_bt u_bt (
+  hh_bt #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_bt (
       .clk           (clk),
       .rst_n         (rst_n_sync),
       .cmd_abort     (cmd_abort),
@@ -951,8 +953,7 @@ module hh_top #(
 
   // MERGE AND WRITE-BACK
   hh_mrg #(
-      .NUM_ROWS (NUM_ROWS),
-      .DOT_WIDTH(DOT_WIDTH)
+      .NUM_ROWS(NUM_ROWS)
   ) u_mrg (
       .clk               (clk),
       .rst_n             (rst_n_sync),

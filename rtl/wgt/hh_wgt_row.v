@@ -1,9 +1,7 @@
 // One row of the weight unit.
 module hh_wgt_row #(
-    /* verilator lint_off UNUSEDPARAM */
     // Only sizes the pass-record fields of the stream include file.
     parameter NUM_ROWS = 8
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
