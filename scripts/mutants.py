@@ -137,18 +137,21 @@ def write_table(rows):
 
 # Tests tried, in order, when a row has no catching test yet.
 UNIT_TESTS = {
-    "cmd": ["reg_access", "malformed_only", "cmpl_order", "ring_wrap", "irq", "quiesce",
+    "cmd": ["reg_access", "malformed_only", "tree_malformed", "tree_parse_edges", "cmpl_order", "ring_wrap", "irq", "quiesce",
             "reset_mid", "ring_errors", "decode_fp8", "drain", "watchdog", "random_faults"],
-    "seq": ["decode_heads", "prefill", "window", "partition", "decode_fp8", "random_mix"],
+    "seq": ["decode_heads", "prefill", "window", "partition", "decode_fp8", "random_mix",
+            "tree_random_g1", "tree_window", "tree_split", "tree_out_of_pool"],
     "bt": ["out_of_pool", "decode_fp8", "read_errors", "decode_heads", "dr4_late_bt_error"],
     "kvf": ["kvf_layouts", "kvf_interleave", "kvf_abort", "kvf_errors", "kvf_scales",
             "decode_fp8", "read_errors", "random_faults"],
-    "deq": ["decode_fp8", "decode_int8", "decode_bf16", "nonfinite", "dims"],
-    "score": ["decode_fp8", "decode_int8", "decode_bf16", "dims", "window", "score_steps"],
+    "deq": ["tree_random_g1", "tree_read_errors", "decode_fp8", "decode_int8", "decode_bf16",
+            "nonfinite", "dims"],
+    "score": ["tree_random_g1", "tree_window", "decode_fp8", "decode_int8", "decode_bf16", "dims",
+              "window", "score_steps"],
     "wgt": ["wgt_unit", "wgt_model", "dr1_substream", "score_steps", "nonfinite"],
     "out": ["decode_fp8", "dims", "nonfinite", "dr1_substream", "partition"],
     "mrg": ["decode_fp8", "partition", "zero_length", "nonfinite", "read_errors",
-            "merge_group1", "random_faults"],
+            "merge_group1", "random_faults", "tree_split"],
 }
 
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
