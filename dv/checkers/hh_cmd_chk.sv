@@ -280,6 +280,14 @@ module hh_cmd_chk #(
   assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0) |->
                    !job_mrec[ADDR_W] && (job_mrec[MASK_REC_LOG2-1:0] == '0) &&
                    (job_mrec[ADDR_W-1:MASK_REC_LOG2] < (1 << D_TINDEX_W)));
+  a_merge_job_qpos :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_type == JOB_MERGE) |->
+                   parse_job[J_QPOS_LSB+:POS_W] == '0);
+  a_last_job_qpos :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize == '0) &&
+                   ((job_type == JOB_DECODE) || (job_type == JOB_PARTITION)) |->
+                   parse_job[J_QPOS_LSB+:POS_W] == ((parse_job[J_LEN_LSB+:POS_W] == '0) ?
+                   '0 : parse_job[J_LEN_LSB+:POS_W] - 1'b1));
   a_plain_job_record :
   assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize == '0) |->
                    parse_job[J_MADDR_LSB+:ADDR_W] == '0);

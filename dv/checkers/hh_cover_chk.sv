@@ -36,9 +36,16 @@ module hh_cover_chk #(
     score_tree,
     score_rows,
     tree_base_attend,
-    tree_cut_bitmap,
-    tree_cut_lo,
-    tree_high_bits
+    tree_valid_s1,
+    tree_pass_s1,
+    tree_prefix_s1,
+    tree_lo_ok_s1,
+    tree_bit,
+    tree_beat_valid,
+    tree_beat_keep,
+    tree_beat_hit,
+    tree_beat_lane,
+    tree_beat_below
 );
 
   `include "hh_defs.vh"
@@ -83,9 +90,16 @@ module hh_cover_chk #(
   input logic score_tree;  // pass in hh_score
   input logic [NUM_ROWS-1:0] score_rows;
   input logic [NUM_ROWS-1:0] tree_base_attend;  // bounds alone, in step with the tree rule
-  input logic [NUM_ROWS-1:0] tree_cut_bitmap;
-  input logic [NUM_ROWS-1:0] tree_cut_lo;
-  input logic tree_high_bits;
+  input logic tree_valid_s1;  // hh_score_tree stage 1
+  input logic tree_pass_s1;
+  input logic tree_prefix_s1;
+  input logic [NUM_ROWS-1:0] tree_lo_ok_s1;
+  input logic [NUM_ROWS-1:0] tree_bit;
+  input logic tree_beat_valid;  // hh_deq_tree bitmap beats
+  input logic tree_beat_keep;
+  input logic [NUM_ROWS-1:0] tree_beat_hit;
+  input logic [NUM_ROWS*MASK_WORD_W-1:0] tree_beat_lane;
+  input logic [MASK_WORD_W-1:0] tree_beat_below;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -199,8 +213,29 @@ module hh_cover_chk #(
   c_tree_dtype_bf16 :
   cover property (rec_tree && seq_wgt_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_BF16);
 
+  // Keys that only the bitmap or only the row's own bound drops, in step with the
+  // attend bits of hh_score_tree's second stage
+  logic [NUM_ROWS-1:0] tree_cut_bitmap;
+  logic [NUM_ROWS-1:0] tree_cut_lo;
+  always_ff @(posedge clk) begin
+    if (tree_valid_s1) begin
+      tree_cut_bitmap <= {NUM_ROWS{tree_pass_s1 && !tree_prefix_s1}} & tree_lo_ok_s1 & ~tree_bit;
+      tree_cut_lo <= {NUM_ROWS{tree_pass_s1}} & ~tree_lo_ok_s1 &
+          (tree_bit | {NUM_ROWS{tree_prefix_s1}});
+    end
+  end
+
+  // A kept bitmap word with bits at or above the tree size
+  logic [NUM_ROWS-1:0] tree_high;
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      tree_high[r] = tree_beat_hit[r] &&
+          |(tree_beat_lane[r*MASK_WORD_W+:MASK_WORD_W] & ~tree_beat_below);
+    end
+  end
+
   c_tree_bitmap_above_size :
-  cover property (tree_high_bits);
+  cover property (tree_beat_valid && tree_beat_keep && (tree_high != '0));
   c_tree_key_masked_by_bitmap :
   cover property ((tree_base_attend & tree_cut_bitmap) != '0);
   c_tree_key_cut_by_row_bound :
@@ -380,7 +415,14 @@ bind hh_top hh_cover_chk #(
     .score_tree(u_score.score_tree_q),
     .score_rows(u_score.score_rows_q),
     .tree_base_attend(u_score.score_base_attend),
-    .tree_cut_bitmap(u_score.u_tree.tree_cut_bitmap_s2),
-    .tree_cut_lo(u_score.u_tree.tree_cut_lo_s2),
-    .tree_high_bits(u_deq.u_qload.u_tree.tree_high_s1)
+    .tree_valid_s1(u_score.u_tree.tree_valid_s1),
+    .tree_pass_s1(u_score.u_tree.tree_pass_s1),
+    .tree_prefix_s1(u_score.u_tree.tree_prefix_s1),
+    .tree_lo_ok_s1(u_score.u_tree.tree_lo_ok_s1),
+    .tree_bit(u_score.u_tree.tree_bit),
+    .tree_beat_valid(u_deq.u_qload.u_tree.tree_beat_valid),
+    .tree_beat_keep(u_deq.u_qload.u_tree.tree_beat_keep),
+    .tree_beat_hit(u_deq.u_qload.u_tree.tree_hit),
+    .tree_beat_lane(u_deq.u_qload.u_tree.tree_lane),
+    .tree_beat_below(u_deq.u_qload.u_tree.tree_beat_below)
 );

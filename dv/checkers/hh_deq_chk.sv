@@ -53,7 +53,10 @@ module hh_deq_chk (
     input logic [  7:0] deq_rec_rows,
     input logic [  7:0] deq_tree_we,
     input logic         deq_tree_bank,
-    input logic [511:0] deq_tree_bitmap
+    input logic [511:0] deq_tree_bitmap,
+    input logic         deq_tree_done,
+    input logic         deq_tree_done_slot,
+    input logic [  1:0] deq_slot_valid
 );
 
   `include "hh_defs.vh"
@@ -265,6 +268,11 @@ module hh_deq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     (deq_tree_we != '0) |-> deq_bank_busy[deq_tree_bank]);
 
+  // A bitmap burst ends only in a pass slot that issued it.
+  a_tree_done_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_tree_done |-> deq_slot_valid[deq_tree_done_slot]);
+
   // KNOWN CONTROL
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -297,5 +305,8 @@ bind hh_deq hh_deq_chk u_chk (
     .deq_mask_len     (u_qload.deq_cur_mlen_q),
     .deq_rec_tree     (seq_deq_rec[R_TREE_BIT]),
     .deq_rec_tsize    (seq_deq_rec[R_TSIZE_LSB+:TSIZE_W]),
-    .deq_rec_rows     (seq_deq_rec[R_ROWS_LSB+:NUM_ROWS])
+    .deq_rec_rows     (seq_deq_rec[R_ROWS_LSB+:NUM_ROWS]),
+    .deq_tree_done    (u_qload.deq_tree_done),
+    .deq_tree_done_slot(u_qload.deq_tree_done_slot),
+    .deq_slot_valid   (u_qload.deq_slot_valid_q)
 );

@@ -130,9 +130,6 @@ module hh_deq_tree #(
   reg [NUM_ROWS*MASK_WORD_W-1:0] tree_bits_s1;
   reg [SUM_W-1:0] tree_base_s1;
   reg tree_windowed_s1;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the cover checker
-  reg tree_high_s1;  // a kept row had bits at or above N
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [NUM_ROWS*WORD_IDX_W-1:0] tree_beat_word = tree_slot_word_q[tree_beat_slot];
   wire [NUM_ROWS-1:0] tree_beat_rows = tree_slot_rows_q[tree_beat_slot];
@@ -140,14 +137,12 @@ module hh_deq_tree #(
 
   reg [NUM_ROWS-1:0] tree_hit;
   reg [NUM_ROWS*MASK_WORD_W-1:0] tree_lane;
-  reg [NUM_ROWS-1:0] tree_high;
   always @(*) begin
     for (r = 0; r < NUM_ROWS; r = r + 1) begin
       tree_hit[r] = tree_beat_rows[r] &&
           ({2'b00, tree_beat_word[r*WORD_IDX_W+LANE_W+:2]} == tree_beat_index);
       tree_lane[r*MASK_WORD_W+:MASK_WORD_W] =
           tree_beat_data[tree_beat_word[r*WORD_IDX_W+:LANE_W]*MASK_WORD_W+:MASK_WORD_W];
-      tree_high[r] = tree_hit[r] && |(tree_lane[r*MASK_WORD_W+:MASK_WORD_W] & ~tree_beat_below);
     end
   end
 
@@ -156,12 +151,10 @@ module hh_deq_tree #(
       tree_valid_s1 <= 1'b0;
       tree_last_s1  <= 1'b0;
       tree_we_s1    <= {NUM_ROWS{1'b0}};
-      tree_high_s1  <= 1'b0;
     end else begin
       tree_valid_s1 <= tree_beat_valid;
       tree_last_s1  <= tree_beat_valid && tree_beat_last;
       tree_we_s1    <= tree_hit & {NUM_ROWS{tree_beat_valid && tree_beat_keep}};
-      tree_high_s1  <= tree_beat_valid && tree_beat_keep && (|tree_high);
     end
   end
 

@@ -7,9 +7,9 @@
 
 // JOB (hh_cmd to hh_seq)
 // Only the tag and reject bit of a rejected job are valid. Decode and partition
-// jobs carry len - 1 in J_QPOS (0 when len is 0), tree jobs their own QPOS. J_MADDR
-// is the tree-mask record, MASK_BASE + 512 x TREE_INDEX, and J_TSIZE is 0 outside
-// tree jobs.
+// jobs carry len - 1 in J_QPOS (0 when len is 0), merge jobs 0 and tree jobs their
+// own QPOS. J_MADDR is the tree-mask record, MASK_BASE + 512 x TREE_INDEX, and
+// J_TSIZE is 0 outside tree jobs.
 localparam J_TAG_LSB = 0;
 localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
 localparam J_TYPE_LSB = J_REJECT_BIT + 1;

@@ -71,17 +71,10 @@ module hh_score_tree #(
   end
 
   reg [NUM_ROWS-1:0] tree_keep_s2;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the cover checker
-  reg [NUM_ROWS-1:0] tree_cut_bitmap_s2;  // only the bitmap drops the key
-  reg [NUM_ROWS-1:0] tree_cut_lo_s2;  // only lo_r drops the key
-  /* verilator lint_on UNUSEDSIGNAL */
   always @(posedge clk) begin
     if (tree_valid_s1) begin
       tree_keep_s2 <= ~{NUM_ROWS{tree_pass_s1}} |
           (tree_lo_ok_s1 & (tree_bit | {NUM_ROWS{tree_prefix_s1}}));
-      tree_cut_bitmap_s2 <= {NUM_ROWS{tree_pass_s1 && !tree_prefix_s1}} & tree_lo_ok_s1 & ~tree_bit;
-      tree_cut_lo_s2 <= {NUM_ROWS{tree_pass_s1}} & ~tree_lo_ok_s1 &
-          (tree_bit | {NUM_ROWS{tree_prefix_s1}});
     end
   end
 
