@@ -93,9 +93,13 @@ def draw(args):
     if os.path.exists(TABLE) and not args.add:
         sys.exit("mutants: the table exists; later draws only add rows (--add)")
     pools = {"control": [], "data": []}
+    # A later draw never takes a line that the table already holds.
+    taken = {(row["file"], row["line"]) for row in read_table()} if args.add else set()
     for unit in UNITS:
         for path in unit_files(unit):
             for number, text in candidate_lines(path, args.new_since):
+                if (path, str(number)) in taken:
+                    continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{path}\t{number}")
     rows = []
