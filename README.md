@@ -33,6 +33,11 @@ reference model Python.
 - Softmax by the FLASH-D sigmoid recurrence over four substreams per row,
   merged in place at the end of the row, with piecewise-linear sigmoid and
   log-sigmoid units, a second-order exponential tail and a drop threshold.
+- Tree masks for speculative decoding: a prefill or partition job can check a
+  tree of up to 64 draft tokens, each query attending the committed prefix
+  (cut by the window) and the tree tokens that its own 64-bit bitmap names.
+  The bitmaps are read from a tree-mask table with the queries, and merge
+  jobs take several query tokens, so split tree jobs can be merged.
 - Non-finite inputs poison only their rows. Malformed descriptors are rejected
   at parse, out-of-pool block-table entries abort the job before any read to
   them, and bus errors and the watchdog end only their job.
@@ -100,10 +105,13 @@ These run outside CI. The tools each step uses are listed in
 | decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.4503 | `make test` (`perf_d256`, seed 50) |
 | decode, d = 128, BF16 cache, stream | 0.45 | 0.458 | `make test` (`perf_bf16`, seed 49) |
 | prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.860 | `make test` (`perf_prefill`, seed 39) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 1, 8 jobs of 8 nodes | 0.85 | 0.918 | `make test` (`perf_tree_g1`, seed 79) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 8, 64 jobs of 1 node | 0.85 | 0.939 | `make test` (`perf_tree_g8`, seed 80) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
+| accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
-| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,327 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`) |
+| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,327 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`) |
 | line and branch coverage from a random initial state, and the 61 cover points | 90 % | 99.4 % lines, 98.7 % branches, 61 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 30 rows: 24 killed, 4 proved equivalent (M24 and M31 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
@@ -118,14 +126,14 @@ seeds land within about half a percent.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,117,740 cells (819,860 registers), area 937,541 µm², worst setup slack +2 ps | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 5,874,951 cells (824,307 registers), area 926,040 µm², worst setup slack +3 ps | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
-| `hh_score` flat, 3,000 ps | 783,341 cells, worst setup slack +2 ps | `make synth` |
+| `hh_score` flat, 3,000 ps | 789,494 cells, worst setup slack 0 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 72 SRAM macros, 816,398 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +2.3 ps / +424.4 ps | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +68.4 ps / +11.1 ps | `make pnr` |
+| layout at 1 × 32 (whole engine, 72 SRAM macros, 823,332 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +136.9 ps / +482.3 ps | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +64.2 ps / +13.1 ps | `make pnr` |
 | routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
 | synthesized netlist against the RTL: the nine units, the reset synchronizer and the top's own logic, each alone | equivalent, all eleven proofs | `make pnr` (`make pnr-equiv-units`) |
 
@@ -153,24 +161,19 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 
 ## Known issues
 
-- The layout's margins are thin and its hold repair is heavy. WC setup is met
-  by 2.3 ps, on the path from `axk_arready` through the AR slice's one gate
-  and the hold padding of the input, and BC hold by 11.1 ps. The runs of one
-  design have moved by tens of picoseconds between placements. The tree's
-  skew is 160.6 ps at WC, none of the flow's clock tree settings cut it, and
-  hold takes 202,669 buffers, a quarter of the standard cells. The repair
-  after clock tree synthesis stops at its buffer limit, and the later repairs
-  finish the work (`syn/pnr/README.rst`).
+- The layout's hold margin is thin and its hold repair is heavy. BC hold is
+  met by 13.1 ps, and the runs of one design have moved by tens of
+  picoseconds between placements. WC setup is met by 136.9 ps, where the
+  release-1.0 layout met it by 2.3 ps on the path from `axk_arready` through
+  the K port's AR slice. The tree's skew is 120.5 ps at WC, and hold takes
+  196,811 buffers after clock tree synthesis, a quarter of the standard
+  cells. The repair after clock tree synthesis stops at its buffer limit, and
+  the later repairs finish the work (`syn/pnr/README.rst`).
 - The K and V ports keep a port-mode gate in front of their registers
   (`hh_rd_guard`): ARVALID and RVALID are masked until the port is live and
   RREADY is held high in the quiet interval, one or two gates after the mode
   registers. Moving the gate behind the port registers would delay RREADY of
   the quiet interval by a cycle after reset.
-- The AR slice of the K and V ports (`hh_kvf_port`) is written inline and
-  repeats the logic of the common slice `hh_skid` that the M port uses, with
-  the burst issue folded in. The two were written side by side, and folding
-  the port onto `hh_skid` is left for a later change, because it would need
-  the layout and its proofs to be run again.
 - The throughput margins are thin. `perf_d256` lands at 0.4503 against its
   floor of 0.45 and `perf_tok_d256` at 0.452. The one-key-per-cycle streams
   sit between 91.1 % and 92.1 % of one key per cycle against floors of 90 %,
@@ -185,8 +188,11 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run and the flat `hh_score` run
-  meet 3,000 ps by 2 ps, where equivalent builds moved by up to 60 ps.
+- Synthesis margins are thin. The engine run meets 3,000 ps by 3 ps and the
+  flat `hh_score` run by 0 ps, where equivalent builds moved by up to 60 ps.
+  At the default effort the engine missed by 12 ps on a path in the merge
+  unit's multiply-add that the tree-mask work did not change, so the engine
+  is now synthesized at effort 3 (`tools/README.rst`).
   In `hh_wgt` the loop path from the substream select through the first
   stage of the shared adder meets by 12 ps and missed by 64 ps with an
   equivalent rewrite of that adder.
@@ -213,7 +219,7 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 - In `kvf_latency_drop` only V beats return into slots whose earlier beat is
   still unread, never K beats. The START-wait assertion of the entry gate is
   rarely stressed in simulation. Its formal proof holds.
-- In the gate-level runs, 2,867 register bits that synthesis turned into
+- In the gate-level runs, 2,904 register bits that synthesis turned into
   constants start known rather than at X.
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
@@ -221,23 +227,42 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   so its recovery time (about 7,700 cycles) measures the stalled job, not
   the 2,000-cycle fault-recovery limit, and the test does not check it. The
   limit is measured by the other fault tests of the results table.
-- `hh_cmd` and `hh_bt` are instantiated without parameters, so in reduced
-  builds they keep their default `NUM_ROWS` of 8, which neither uses.
+- `hh_cmd`, `hh_bt`, `hh_kvf_gate`, `hh_out_row` and `hh_wgt_row` declare
+  `NUM_ROWS` only because the pass record of `hh_stream.vh`, which they
+  include for other records, is sized by it. No logic in them reads it, and
+  `hh_top` sets it, so reduced builds are consistent. Splitting the include
+  would let them drop it.
 - The register port's READY outputs are registers, so each is high at most
   every other cycle, and an access presented in the first cycle after reset
   waits one cycle.
+- Tree-job throughput is measured at FP8 and d = 128 only. Tree passes run
+  at the key rate of prefill passes, so a BF16 cache or d = 256 gives half a
+  key per cycle there too, but no such run is held to a floor.
+- The reference model charges a read error on a block-table entry or a scale
+  to the exact bytes it reads, while the engine reads whole 32-byte beats. A
+  fault range on another byte of the same beat would end the job in the
+  engine but not in the model. Every test places its faults on the bytes that
+  are read.
+- No test compares the C register header `sw/hh_regs.h` with the register
+  table of the interface specification. The command-path cases take their
+  expected values from the specification.
+- The bound check that no key of a tree pass enters before the pass's
+  bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
+  query or bitmap read failed, because their keys may reach the gate before
+  the abort does.
 
 ## Release
 
-This is release 1.0. It has every feature of the first release. Synthesis of
-the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the synthesized
-netlist leaves reset with its control outputs known and runs a decode job
+This is release 1.1. It adds tree masks for speculative decoding, the first
+item of the later work, to every feature of release 1.0. Synthesis of the
+shipped 8 × 128 engine meets 3.0 ns (`make synth`), the synthesized netlist
+leaves reset with its control outputs known and runs a decode job
 bit-exactly (`make gate`), and the layout at 1 × 32 routes every net with no
 router violation, meets setup and hold at WC and BC, and is proved equal to
-its RTL (`make pnr`). All three were run on the same tree. The results are
+its RTL (`make pnr`). All three were run on the same RTL. The results are
 those of the tables above. No known issue is data corruption, a hang or a
-missing feature. Tree masks for speculative decoding, the first item of the
-later work, are not built.
+missing feature. Of the later work, rotary position embedding, block-scaled
+FP4 caches, soft-capping and ALiBi, and the backward pass are not built.
 
 ## CI
 
