@@ -7,10 +7,10 @@ review of the plan added R2-1 and R2-2. Our own architecture, interface and
 arithmetic notes change the plan in places, so they were reviewed the same way
 (R3-1 to R3-10). F-1 was found later by the slot-reuse protocol model,
 F-2 while the ring registers were specified in full, and F-3 and F-4 by the
-layout. The tree-mask extension was reviewed the same way before design work
-(TM-1 and TM-2). Each
-row gives the failing case, its severity, the fix or the reason for none, and
-the test or run that covers it. The status column says whether that test
+layout. The tree-mask extension was reviewed before design work by a reader
+of the requirements, the plan and our interface specification (TM-1 and
+TM-2). Each row gives the failing case, its severity, the fix or the reason
+for none, and the test or run that covers it. The status column says whether that test
 exists and passes in the current tree; the known-issues list in the README
 carries every row that is not yet covered.
 
@@ -308,8 +308,7 @@ carries every row that is not yet covered.
        K and V is a register, and their write queues hold six beats so that
        the throughput floors still hold. The port-mode gate in front of the
        K and V ports stays, one or two gates after the mode registers.
-     - ``make pnr`` (WC setup met by 2.3 ps, the worst path from
-       ``axk_arready`` into the AR slice), the ``perf_*`` runs of ``make
+     - ``make pnr`` (WC setup met by 136.9 ps), the ``perf_*`` runs of ``make
        test``, and the port tests ``kv_stall``, ``kv_stall_errors``,
        ``kv_stall_reset``, ``burst_edge_errors``, ``reset_ports``,
        ``reset_ports_short``, ``reset_access`` and ``reg_overlap``
@@ -323,7 +322,7 @@ carries every row that is not yet covered.
      - Hold is repaired after clock tree synthesis and after global routing
        to 20 ps of slack, and a hook after detailed routing repairs it again
        on the extracted wires to 5 ps and routes the changed nets.
-     - ``make pnr`` (BC hold met by 11.1 ps, WC hold by 68.4 ps, no router
+     - ``make pnr`` (BC hold met by 13.1 ps, WC hold by 64.2 ps, no router
        violation)
      - passes
    * - TM-1

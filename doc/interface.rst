@@ -486,7 +486,7 @@ and each row takes the bitmap of its node. Every active row of a tree job has
 the same bounds, lo = max(0, PREFIX - W + 1) when W is not 0 (lo = 0
 otherwise) and hi = LENGTH - 1. Row r has, besides, its own lower bound lo_r =
 max(0, PREFIX + c_r - W) when W is not 0 (lo_r = 0 otherwise), where c_r is the
-number of bits of its bitmap below N, or 1 when there is none. Row r attends
+number of set bits of its bitmap below N, or 1 when none is set. Row r attends
 key j when all of these hold:
 
 - lo <= j <= hi and j >= lo_r,
@@ -511,6 +511,12 @@ PART_FIRST + PART_COUNT - 1 in that order, by the merge of the arithmetic
 specification, and writes the BF16 output. A merge job takes T from 1 to
 floor(8 / G) like a prefill job, so the partial states of a tree job with T
 above 1 are merged by a merge job with the same G and T.
+
+The keys of a pass run from the smallest lo to the largest hi of its active
+rows, cut to its partition in a partition job. Each of them is a key item of
+the pass whether or not a row attends it, and the arithmetic specification
+counts them from 0 at the first. A tree pass therefore runs from lo to hi
+whatever its rows' own lower bounds and bitmaps name.
 
 The engine reads the pages of a pass entry by entry. A block-table entry is
 needed when its page holds a key of at least one active row of the pass, and
@@ -537,7 +543,7 @@ reads the bitmap words of its T nodes, bytes MASK_BASE + 512 x TREE_INDEX + 8
 x (QPOS - PREFIX) to that address + 8 T - 1, as one burst of the 32-byte beats
 that hold them (one to three beats) on ID 2. The burst never crosses a 4 KB
 boundary, because the record is 512-byte aligned. Its order against the
-pass's query reads is not specified. A tree pass with no key reads no bitmap.
+pass's query and scale-table reads is not specified. A tree pass with no key reads no bitmap.
 
 Results
 -------
@@ -659,9 +665,14 @@ a job reads what an earlier job  the value read is not specified, unless the
 in flight writes                 later job is fenced
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
-query read and tree-mask read    the order of the two reads is not specified, so
-of one pass both answered with   the completion carries Q_READ or MASK_READ,
-an error                         whichever error is seen first
+query or scale-table read and    the order of the reads is not specified, so
+tree-mask read of one pass, both the completion carries Q_READ or MASK_READ,
+answered with an error           whichever error is seen first
+software writes a tree-mask      the value read is not specified, because every
+record while a job that uses it  pass of the job reads the record, so software
+is in flight                     writes it before the HEAD write that covers
+                                 the job and keeps it until the job's
+                                 completion entry
 register write to an idle-only   ignored, SLVERR
 register while not idle
 AXI-Lite read and write in one   both complete, and the read returns the value
