@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
 import os
-import re
 import struct
+import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import hh_regmap  # noqa: E402
 
 # REGISTERS
 ID, VERSION, CTRL, STATUS = 0x000, 0x004, 0x008, 0x00C
@@ -23,13 +26,7 @@ JOBS_DONE, JOBS_FAILED = 0x0C0, 0x0C4
 def spec_reset_values():
     """Reset value of every register, by offset, from the register table of the interface
     specification."""
-    values = {}
-    row = re.compile(r"0x([0-9A-F]{3})\s+(\w+)\s+(RO|RW|W1C)\s+(0x[0-9A-Fa-f]+|0)\s")
-    with open(os.path.join(HERE, "..", "..", "doc", "interface.rst")) as handle:
-        for line in handle:
-            match = row.match(line)
-            if match:
-                values[int(match.group(1), 16)] = int(match.group(4), 16)
+    values = {register.offset: register.reset for register in hh_regmap.registers()}
     if VERSION not in values or MASK_BASE_HI not in values:
         raise SystemExit("interface.rst: register table not found")
     return values
