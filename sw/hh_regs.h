@@ -115,6 +115,7 @@
 /* RINGS */
 #define HH_RING_LOG2_MIN   1u
 #define HH_RING_LOG2_MAX   15u
+#define HH_RING_SIZE_MASK  0xFu /* DRING_SIZE and CRING_SIZE */
 #define HH_RING_INDEX_MASK 0xFFFFu
 #define HH_HI_MASK         0x0000FFFFu /* address bits 47:32 */
 
