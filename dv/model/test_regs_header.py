@@ -1,0 +1,160 @@
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+
+import pytest
+
+import hh_regmap
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HEADER = ROOT / "sw" / "hh_regs.h"
+CFLAGS = ["-std=c99", "-pedantic", "-Wall", "-Wextra", "-Werror"]
+
+# Header names of the fields that the table gives as bit ranges. Every HI register
+# shares one mask.
+RANGE_STEMS = {"index": "HH_RING_INDEX", "entries": "HH_RING_SIZE", "reads": "HH_OUTST_M_RD",
+               "writes": "HH_OUTST_M_WR"}
+
+_OBJECT_MACRO = re.compile(r"^[ \t]*#[ \t]*define[ \t]+(HH_\w+)[ \t]+\S", re.M)
+_REGISTER_MACRO = re.compile(r"HH_REG_(\w+)$")
+_RESET_MACRO = re.compile(r"HH_(\w+)_(RESET|VALUE)$")
+
+
+def compiler():
+    name = os.environ.get("CC", "gcc")
+    path = shutil.which(name)
+    assert path, f"no C compiler '{name}' on PATH, so the register header cannot be checked"
+    return path
+
+
+@pytest.fixture(scope="module")
+def macros(tmp_path_factory):
+    """Value of every object-like HH_ macro, as the C compiler evaluates it."""
+    names = _OBJECT_MACRO.findall(HEADER.read_text())
+    folder = tmp_path_factory.mktemp("regs_header")
+    source = folder / "dump.c"
+    lines = ["#include <stdio.h>", '#include "hh_regs.h"', "int main(void) {"]
+    lines += [f'  printf("{name} %llu\\n", (unsigned long long)({name}));' for name in names]
+    lines += ["  return 0;", "}"]
+    source.write_text("\n".join(lines) + "\n")
+
+    binary = folder / "dump"
+    build = subprocess.run([compiler(), *CFLAGS, "-I", str(HEADER.parent), "-o", str(binary),
+                            str(source)], capture_output=True, text=True)
+    assert build.returncode == 0, build.stderr
+    run = subprocess.run([str(binary)], capture_output=True, text=True, check=True)
+    values = {}
+    for line in run.stdout.splitlines():
+        name, value = line.split()
+        values[name] = int(value)
+    assert len(values) == len(names)
+    return values
+
+
+@pytest.fixture(scope="module")
+def table():
+    return hh_regmap.registers()
+
+
+def stem_of(owners, field):
+    if field.name.isupper():
+        return "HH_" + os.path.commonprefix(owners).rstrip("_") + "_" + field.name
+    if all(owner.endswith("_HI") for owner in owners):
+        return "HH_HI"
+    return RANGE_STEMS.get(field.name)
+
+
+def field_problems(macros, owners, field):
+    """Problems of one field's macros, and the macros it uses."""
+    stem = stem_of(owners, field)
+    where = f"{'/'.join(owners)} {field.name}"
+    if stem is None:
+        return [f"{where}: no header name is known for this field"], set()
+
+    mask = ((1 << field.width) - 1) << field.lsb
+    if field.width == 1 and stem + "_MASK" not in macros:
+        if stem not in macros:
+            return [f"{where}: header lacks {stem}"], set()
+        if macros[stem] != mask:
+            return [f"{stem} is {macros[stem]:#x}, the table gives bit {field.lsb}"], {stem}
+        return [], {stem}
+
+    problems = []
+    used = {stem + "_MASK", stem + "_SHIFT"} & macros.keys()
+    if stem + "_MASK" not in macros:
+        problems.append(f"{where}: header lacks {stem}_MASK")
+    elif macros[stem + "_MASK"] != mask:
+        problems.append(f"{stem}_MASK is {macros[stem + '_MASK']:#x}, the table gives {mask:#x}")
+    if stem + "_SHIFT" in macros:
+        if macros[stem + "_SHIFT"] != field.lsb:
+            problems.append(f"{stem}_SHIFT is {macros[stem + '_SHIFT']}, "
+                            f"the table gives {field.lsb}")
+    elif field.lsb:
+        problems.append(f"{where}: header lacks {stem}_SHIFT")
+    return problems, used
+
+
+def test_header_compiles_alone():
+    result = subprocess.run([compiler(), *CFLAGS, "-fsyntax-only", "-x", "c", str(HEADER)],
+                            capture_output=True, text=True)
+    assert result.returncode == 0, result.stderr
+
+
+def test_table_and_bit_tables_are_found(table):
+    groups = hh_regmap.fields()
+    assert [register.name for register in table[:2]] == ["ID", "VERSION"]
+    assert ("STATUS",) in groups and ("IRQ_STATUS", "IRQ_ENABLE") in groups
+
+
+def test_register_offsets(macros, table):
+    problems = []
+    for register in table:
+        name = "HH_REG_" + register.name
+        if name not in macros:
+            problems.append(f"{register.name}: header lacks {name}")
+        elif macros[name] != register.offset:
+            problems.append(f"{name} is {macros[name]:#05x}, the table gives "
+                            f"{register.offset:#05x}")
+
+    known = {register.name for register in table}
+    for name in macros:
+        match = _REGISTER_MACRO.match(name)
+        if match and match.group(1) not in known:
+            problems.append(f"{name} names no register of the table")
+    assert not problems, "\n".join(problems)
+
+
+def test_reset_values(macros, table):
+    resets = {register.name: register.reset for register in table}
+    problems = []
+    for name, value in macros.items():
+        match = _RESET_MACRO.match(name)
+        if not match:
+            continue
+        register = match.group(1)
+        if register not in resets:
+            problems.append(f"{name} names no register of the table")
+        elif value != resets[register]:
+            problems.append(f"{name} is {value:#010x}, the table gives {resets[register]:#010x}")
+    assert not problems, "\n".join(problems)
+
+
+def test_register_fields(macros, table):
+    problems = []
+    used = set()
+    prefixes = set()
+    for owners, group in hh_regmap.fields().items():
+        prefixes.add("HH_" + os.path.commonprefix(owners).rstrip("_") + "_")
+        for field in group:
+            found, names = field_problems(macros, owners, field)
+            problems += found
+            used |= names
+
+    # field macros the table lacks
+    for name in macros:
+        if any(name.startswith(prefix) for prefix in prefixes) and name not in used \
+                and not _RESET_MACRO.match(name):
+            problems.append(f"{name} names no field of the table")
+    assert not problems, "\n".join(problems)
