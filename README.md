@@ -33,9 +33,9 @@ reference model Python.
 - Softmax by the FLASH-D sigmoid recurrence over four substreams per row,
   merged in place at the end of the row, with piecewise-linear sigmoid and
   log-sigmoid units, a second-order exponential tail and a drop threshold.
-- Tree masks for speculative decoding: a prefill or partition job can check a
-  tree of up to 64 draft tokens, each query attending the committed prefix
-  (cut by the window) and the tree tokens that its own 64-bit bitmap names.
+- Tree masks for speculative decoding. A prefill or partition job can check a
+  tree of up to 64 draft tokens, in which each query attends the committed
+  prefix (cut by the window) and the tree tokens that its 64-bit bitmap names.
   The bitmaps are read from a tree-mask table with the queries, and merge
   jobs take several query tokens, so split tree jobs can be merged.
 - Non-finite inputs poison only their rows. Malformed descriptors are rejected
@@ -165,10 +165,10 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   met by 13.1 ps, and the runs of one design have moved by tens of
   picoseconds between placements. WC setup is met by 136.9 ps, where the
   release-1.0 layout met it by 2.3 ps on the path from `axk_arready` through
-  the K port's AR slice. The tree's skew is 120.5 ps at WC, and hold takes
-  196,811 buffers after clock tree synthesis, a quarter of the standard
-  cells. The repair after clock tree synthesis stops at its buffer limit, and
-  the later repairs finish the work (`syn/pnr/README.rst`).
+  the K port's AR slice. The clock tree's skew is 120.5 ps at WC, and hold
+  takes 196,811 buffers in three repairs, a quarter of the standard cells.
+  The repair after clock tree synthesis stops at its buffer limit, and the
+  later repairs finish the work (`syn/pnr/README.rst`).
 - The K and V ports keep a port-mode gate in front of their registers
   (`hh_rd_guard`): ARVALID and RVALID are masked until the port is live and
   RREADY is held high in the quiet interval, one or two gates after the mode
@@ -192,7 +192,7 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   flat `hh_score` run by 0 ps, where equivalent builds moved by up to 60 ps.
   At the default effort the engine missed by 12 ps on a path in the merge
   unit's multiply-add that the tree-mask work did not change, so the engine
-  is now synthesized at effort 3 (`tools/README.rst`).
+  is now synthesized at a higher effort (`tools/README.rst`).
   In `hh_wgt` the loop path from the substream select through the first
   stage of the shared adder meets by 12 ps and missed by 64 ps with an
   equivalent rewrite of that adder.
@@ -232,6 +232,10 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   include for other records, is sized by it. No logic in them reads it, and
   `hh_top` sets it, so reduced builds are consistent. Splitting the include
   would let them drop it.
+- ARID of the K and V ports is unknown from the assertion of reset to the
+  first clock edge, and 0 after it, while ARVALID is low. Release 1.0 reset it
+  to 0 at once. The port's AR slice is now the common slice `hh_skid`, whose
+  payload registers have no reset, like those of the M port.
 - The register port's READY outputs are registers, so each is high at most
   every other cycle, and an access presented in the first cycle after reset
   waits one cycle.
@@ -243,9 +247,6 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   fault range on another byte of the same beat would end the job in the
   engine but not in the model. Every test places its faults on the bytes that
   are read.
-- No test compares the C register header `sw/hh_regs.h` with the register
-  table of the interface specification. The command-path cases take their
-  expected values from the specification.
 - The bound check that no key of a tree pass enters before the pass's
   bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
   query or bitmap read failed, because their keys may reach the gate before
@@ -259,8 +260,8 @@ shipped 8 × 128 engine meets 3.0 ns (`make synth`), the synthesized netlist
 leaves reset with its control outputs known and runs a decode job
 bit-exactly (`make gate`), and the layout at 1 × 32 routes every net with no
 router violation, meets setup and hold at WC and BC, and is proved equal to
-its RTL (`make pnr`). All three were run on the same RTL. The results are
-those of the tables above. No known issue is data corruption, a hang or a
+its RTL (`make pnr`). All three were run on the RTL of this release. The
+results are those of the tables above. No known issue is data corruption, a hang or a
 missing feature. Of the later work, rotary position embedding, block-scaled
 FP4 caches, soft-capping and ALiBi, and the backward pass are not built.
 
