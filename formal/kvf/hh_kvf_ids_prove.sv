@@ -131,7 +131,7 @@ module hh_kvf_ids_prove (
   // entry for every beat that may still reach it and a start within its depth.
   reg store_inv;
   reg [3:0] wq_used;
-  wire [4:0] skid_id = dut.u_ar_slice.skid_data_q[60:56];  // above address and length
+  wire [4:0] skid_id = dut.u_ar_slice.skid_data_q[$bits(araddr)+$bits(arlen)+:$bits(arid)];
 
   always @(*) begin
     store_inv = 1'b1;
