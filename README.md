@@ -251,6 +251,19 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
   query or bitmap read failed, because their keys may reach the gate before
   the abort does.
+- A read of the tree-mask RTL found no functional fault, but it carries state
+  and logic that could be simpler. `hh_deq_tree` folds rows onto tokens again,
+  which `hh_seq` already does, and keeps a 64-bit mask of N and a word index
+  per slot where the tree size and the lane would do. `hh_score_tree` compares
+  every key with each row's own lower bound beside the pass's bounds, where
+  the row's bound could be loaded as its lower bound at START. `hh_seq`
+  copies the tree flag through its setup stages, zeroes the tree fields of
+  other jobs' pass records although every consumer gates them with the tree
+  bit, and its lint waiver on the job record also covers the nine zero bits
+  of the record address without saying so. `hh_score` places the tree check
+  two stages after the bank read by a local constant that nothing ties to
+  `hh_score_tree`. These are left for a later change, because each would need
+  the synthesis, the layout and their proofs again.
 
 ## Release
 
