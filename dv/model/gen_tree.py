@@ -612,14 +612,14 @@ def flagged_keys(case, desc, head):
 # THROUGHPUT
 
 
-def perf_tree_of(group):
+def perf_tree_of(group, dtype=FP8, head_dim=128):
     """A 4,096-token prefix and a 64-node tree, as tree jobs of floor(8 / G) nodes."""
     def build(seed):
         case = perf_case(seed, dring_log2=7, cring_log2=7)
         use_mask_table(case)
         size = 64
         record = add_record(case, random_tree(case.rng, size))
-        seq = case.add_sequence(4096 + size, 16, FP8, 128, heads=1)
+        seq = case.add_sequence(4096 + size, 16, dtype, head_dim, heads=1)
         tokens = 8 // group
         for node in range(0, size, tokens):
             case.submit(tree_job(case, seq, size, record, node, group=group, tokens=tokens))
@@ -638,4 +638,6 @@ SCENARIOS = {
     "tree_nonfinite": (scenario_tree_nonfinite, 78),
     "perf_tree_g1": (perf_tree_of(1), 79),
     "perf_tree_g8": (perf_tree_of(8), 80),
+    "perf_tree_bf16": (perf_tree_of(1, dtype=BF16), 85),
+    "perf_tree_d256": (perf_tree_of(1, head_dim=256), 86),
 }
