@@ -107,6 +107,8 @@ These run outside CI. The tools each step uses are listed in
 | prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.860 | `make test` (`perf_prefill`, seed 39) |
 | tree masks, 4,096-token prefix and a 64-node tree, G = 1, 8 jobs of 8 nodes | 0.85 | 0.918 | `make test` (`perf_tree_g1`, seed 79) |
 | tree masks, 4,096-token prefix and a 64-node tree, G = 8, 64 jobs of 1 node | 0.85 | 0.939 | `make test` (`perf_tree_g8`, seed 80) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 1, BF16 cache | 0.45 | 0.459 | `make test` (`perf_tree_bf16`, seed 85) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 1, FP8, d = 256 | 0.45 | 0.454 | `make test` (`perf_tree_d256`, seed 86) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
 | accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
@@ -175,7 +177,8 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   registers. Moving the gate behind the port registers would delay RREADY of
   the quiet interval by a cycle after reset.
 - The throughput margins are thin. `perf_d256` lands at 0.4503 against its
-  floor of 0.45 and `perf_tok_d256` at 0.452. The one-key-per-cycle streams
+  floor of 0.45, `perf_tok_d256` at 0.452, `perf_tree_d256` at 0.454 and
+  `perf_tree_bf16` at 0.459. The one-key-per-cycle streams
   sit between 91.1 % and 92.1 % of one key per cycle against floors of 90 %,
   and seeds differ by about half a percent. Registering the K and V R
   channels cost about 0.3 % on the d = 256 streams. In the stream runs the
@@ -239,9 +242,6 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 - The register port's READY outputs are registers, so each is high at most
   every other cycle, and an access presented in the first cycle after reset
   waits one cycle.
-- Tree-job throughput is measured at FP8 and d = 128 only. Tree passes run
-  at the key rate of prefill passes, so a BF16 cache or d = 256 gives half a
-  key per cycle there too, but no such run is held to a floor.
 - The reference model charges a read error on a block-table entry or a scale
   to the exact bytes it reads, while the engine reads whole 32-byte beats. A
   fault range on another byte of the same beat would end the job in the
