@@ -178,9 +178,9 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   the quiet interval by a cycle after reset.
 - The throughput margins are thin. `perf_d256` lands at 0.4503 against its
   floor of 0.45, `perf_tok_d256` at 0.452, `perf_tree_d256` at 0.454 and
-  `perf_tree_bf16` at 0.459. The one-key-per-cycle streams
-  sit between 91.1 % and 92.1 % of one key per cycle against floors of 90 %,
-  and seeds differ by about half a percent. Registering the K and V R
+  `perf_tree_bf16` at 0.459. The one-key-per-cycle streams sit between
+  91.1 % and 92.1 % of one key per cycle against floors of 90 %, and seeds
+  differ by about half a percent. Registering the K and V R
   channels cost about 0.3 % on the d = 256 streams. In the stream runs the
   port moves one beat per cycle, and the memory model, which serves due
   bursts in random order, delays some bursts past 500 cycles. About 1.7 %
