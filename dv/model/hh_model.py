@@ -254,8 +254,7 @@ def mask_word_addr(desc, regs, node):
 def mask_burst(desc, regs):
     """First and last byte of the beats that hold the bitmap words of a tree pass."""
     first = mask_word_addr(desc, regs, desc.qpos - tree_prefix(desc))
-    last = first + MASK_WORD_BYTES * desc.tokens - 1
-    return first - first % BEAT_BYTES, last - last % BEAT_BYTES + BEAT_BYTES - 1
+    return beat_span(first, first + MASK_WORD_BYTES * desc.tokens - 1)
 
 
 def tree_bitmaps(desc, regs, mem):
@@ -289,6 +288,11 @@ def attend_matrix(desc, job_pass, bitmaps=None):
 
 
 # ADDRESSES
+
+
+def beat_span(first, last):
+    """First and last byte of the aligned M-port beats that hold bytes first to last."""
+    return first - first % BEAT_BYTES, last - last % BEAT_BYTES + BEAT_BYTES - 1
 
 
 def row_offset(desc, kvidx, row):
@@ -422,7 +426,7 @@ def _queries(desc, mem, job_pass, result):
     for r in np.flatnonzero(job_pass.rows):
         addr = desc.q_addr + row_offset(desc, job_pass.kvidx, r)
         raw[r] = mem.read(addr, 2 * d).view("<u2")
-        result.reads.append((P["ERR_Q_READ"], addr, addr + 2 * d - 1))
+        result.reads.append((P["ERR_Q_READ"], *beat_span(addr, addr + 2 * d - 1)))
     return raw
 
 
@@ -430,7 +434,7 @@ def _head_scales(desc, mem, head, result):
     if desc.smode != P["SMODE_HEAD"]:
         return None
     addr = desc.aux_addr + 8 * head
-    result.reads.append((P["ERR_Q_READ"], addr, addr + 7))
+    result.reads.append((P["ERR_Q_READ"], *beat_span(addr, addr + 7)))
     return mem.read(addr, 8).view("<u4").copy()
 
 
@@ -445,9 +449,14 @@ def _pass_keys(desc, regs, mem, job_pass, result):
     k_scale = np.zeros(count, dtype=np.uint32)
     v_scale = np.zeros(count, dtype=np.uint32)
     word = "<u2" if eb == 2 else "u1"
+    table_beat = None
     for index in needed_pages(desc, job_pass):
         entry_addr = desc.bt_addr + 4 * index
-        result.reads.append((P["ERR_BT_READ"], entry_addr, entry_addr + 3))
+
+        # An entry that shares its beat with a needed one is read with it.
+        if beat_span(entry_addr, entry_addr + 3) != table_beat:
+            table_beat = beat_span(entry_addr, entry_addr + 3)
+            result.reads.append((P["ERR_BT_READ"], *table_beat))
         page = int(mem.read_u32(entry_addr)[0])
         if page >= regs.pool_pages:
             return None, index
@@ -468,7 +477,7 @@ def _pass_keys(desc, regs, mem, job_pass, result):
                 addr = token_scale_addr(desc, regs, scale_base, page, job_pass.head,
                                         tokens.start)
                 scales[keys] = mem.read_u32(addr, ntok)
-                result.reads.append((code, addr, addr + 4 * ntok - 1))
+                result.reads.append((code, *beat_span(addr, addr + 4 * ntok - 1)))
     return (k_raw, v_raw, k_scale, v_scale), None
 
 
@@ -530,7 +539,7 @@ def _run_merge(desc, regs, mem, result):
             for r in np.flatnonzero(rows):
                 addr = psrec_addr(desc, desc.aux_addr, partition, kvidx, r)
                 records[r] = mem.read(addr, size)
-                result.reads.append((P["ERR_PS_READ"], addr, addr + size - 1))
+                result.reads.append((P["ERR_PS_READ"], *beat_span(addr, addr + size - 1)))
             states.append(arith.unpack_partial_states(records, d))
         state = states[0]
         for other in states[1:]:

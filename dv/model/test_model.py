@@ -310,10 +310,12 @@ def test_partition_passes_clip_rows_and_order():
 def test_window_skips_pages():
     case = CaseBuilder(3)
     seq = case.add_sequence(200, 16, FP8, 128, heads=1)
-    case.submit(case.job(seq, group=2, window=30))
+    desc = case.submit(case.job(seq, group=2, window=30))
     case.run()
-    pages = {addr for code, addr, _ in case.results[0].reads if code == P["ERR_BT_READ"]}
-    assert pages == {seq.bt_addr + 4 * i for i in (10, 11, 12)}
+    assert model.needed_pages(desc, model.job_passes(desc)[0]) == [10, 11, 12]
+    # entries 10 to 12 lie in the beat of entries 8 to 15
+    table = [r for r in case.results[0].reads if r[0] == P["ERR_BT_READ"]]
+    assert table == [(P["ERR_BT_READ"], seq.bt_addr + 32, seq.bt_addr + 63)]
 
 
 def test_inactive_rows_write_nothing():
@@ -500,6 +502,79 @@ def test_read_errors_get_their_codes():
     assert codes == [2, 0, 4, 0, 5, 0, 6, 0, 7, 0, 7, 0, 5, 0, 6, 0, 0, 8, 0, 9, 0]
     entry, _ = case.results[0].completion()
     assert bits_at(entry, 0, 16) == 0
+
+
+def beat_fault_code(seed, fields, faults, length=48, page_size=16, heads=1):
+    """Code of one decode whose faults are given as (first, last) by faults(case, seq, desc)."""
+    case = CaseBuilder(seed)
+    smode = fields.get("smode", P["SMODE_HEAD"])
+    dtype = FP8 if smode == P["SMODE_HEAD"] else INT8
+    seq = case.add_sequence(length, page_size, dtype, 128, heads=heads, smode=smode)
+    desc = case.submit(case.job(seq, group=4, **fields))
+    for first, last in faults(case, seq, desc):
+        case.fault(first, last)
+    case.run()
+    return case.results[0].code
+
+
+def token_scale(case, seq, base, index, token):
+    return base + seq.pages[index] * case.regs.scale_stride + 4 * token
+
+
+def test_block_table_faults_charge_whole_beats():
+    # entries 0 to 2 are needed, entry 3 and entry 7 only share their beat
+    for entry in (3, 7):
+        code = beat_fault_code(90, {}, lambda case, seq, desc: [(seq.bt_addr + 4 * entry,
+                                                                  seq.bt_addr + 4 * entry)])
+        assert code == P["ERR_BT_READ"]
+    assert beat_fault_code(90, {}, lambda case, seq, desc: [(seq.bt_addr + 32,
+                                                              seq.bt_addr + 63)]) == 0
+
+    # window: keys 170 to 199 need entries 10 to 12, entry 8 is below the pass's range
+    code = beat_fault_code(91, dict(window=30), lambda case, seq, desc: [(seq.bt_addr + 32,
+                                                                          seq.bt_addr + 35)],
+                           length=200)
+    assert code == P["ERR_BT_READ"]
+
+
+def test_token_scale_faults_charge_whole_beats():
+    smode = dict(smode=P["SMODE_TOKEN"])
+    regs = CaseBuilder(92).regs
+
+    # LENGTH 44: page 2 holds keys 32 to 43, its beat of tokens 8 to 15 also tokens 12 to 15
+    for base, code in ((regs.kscale_base, P["ERR_K_READ"]), (regs.vscale_base, P["ERR_V_READ"])):
+        found = beat_fault_code(92, smode, lambda case, seq, desc: [
+            (token_scale(case, seq, base, 2, 13), token_scale(case, seq, base, 2, 13) + 3)],
+            length=44)
+        assert found == code
+
+    # window of 5 at LENGTH 48: tokens 11 to 15 of page 2, token 9 shares their beat
+    window = dict(smode, window=5)
+    base = regs.vscale_base
+    found = beat_fault_code(92, window, lambda case, seq, desc: [
+        (token_scale(case, seq, base, 2, 9), token_scale(case, seq, base, 2, 9))], length=48)
+    assert found == P["ERR_V_READ"]
+
+    # no row needs tokens 0 to 7 of page 2, page 1 or the scales of KV head 1
+    for index, token in ((2, 7), (1, 15), (2, 16 + 11)):
+        found = beat_fault_code(92, window, lambda case, seq, desc: [
+            (token_scale(case, seq, base, index, token),
+             token_scale(case, seq, base, index, token) + 3)], length=48, heads=2)
+        assert found == 0
+
+
+def test_head_scale_faults_charge_whole_beats():
+    # KV head 1's scale pair shares its beat with head 0's, and head 4's with head 5's
+    code = beat_fault_code(93, {}, lambda case, seq, desc: [(desc.aux_addr + 12,
+                                                              desc.aux_addr + 15)])
+    assert code == P["ERR_Q_READ"]
+    code = beat_fault_code(93, dict(kvfirst=5), lambda case, seq, desc: [(desc.aux_addr + 32,
+                                                                          desc.aux_addr + 39)],
+                           heads=6)
+    assert code == P["ERR_Q_READ"]
+    code = beat_fault_code(93, {}, lambda case, seq, desc: [(desc.aux_addr + 32,
+                                                              desc.aux_addr + 39)])
+    assert code == 0
 
 
 def test_generated_case_expects_guards_and_rejections():
@@ -1231,9 +1306,10 @@ def test_tree_reads_every_page_from_lo_and_its_bitmap_beats():
     case.submit(job)
     case.run()
     result = case.results[0]
-    entries = [addr for code, addr, _ in result.reads if code == P["ERR_BT_READ"]]
     # keys 67 to 199: entries 4 to 12, although the rows name only keys 68 onwards
-    assert entries == [seq.bt_addr + 4 * i for i in range(4, 13)]
+    assert model.needed_pages(job, model.job_passes(job)[0]) == list(range(4, 13))
+    beats = [addr for code, addr, _ in result.reads if code == P["ERR_BT_READ"]]
+    assert beats == [seq.bt_addr, seq.bt_addr + 32]
     record = case.regs.mask_base + 512 * 7
     # nodes 59 and 60, bytes 472 to 487 of the record
     assert [r for r in result.reads if r[0] == P["ERR_MASK_READ"]] == [
@@ -1278,12 +1354,12 @@ def test_empty_tree_pass_reads_no_bitmap():
     assert flags == [1] * 16 + [0] * 16
 
 
-def tree_fault_case(faults):
+def tree_fault_case(faults, tokens=4):
     case = CaseBuilder(78)
     length, nodes = 100, 30
     seq = case.add_sequence(length, 16, FP8, 128)
     record = accuracy.place_tree(case, 2, accuracy.random_tree(case.rng, nodes))
-    job = case.job(seq, opcode=P["JOB_PREFILL"], group=2, tokens=4, qpos=length - 30,
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=2, tokens=tokens, qpos=length - 30,
                    tsize=nodes, tindex=2)
     case.submit(job)
     for first, last in faults(job, record):
@@ -1299,6 +1375,11 @@ def test_tree_mask_read_errors():
     entry, mask = result.completion()
     assert bits_at(entry, 24, 8) == 0x0B and mask == 0xFFFFFFFB
     result = tree_fault_case(lambda job, record: [(record + 32, record + 40)])
+    assert result.code == 0
+    # nodes 0 and 1 only: node 3's word shares their beat
+    result = tree_fault_case(lambda job, record: [(record + 24, record + 31)], tokens=2)
+    assert result.code == P["ERR_MASK_READ"]
+    result = tree_fault_case(lambda job, record: [(record + 32, record + 32)], tokens=2)
     assert result.code == 0
     result = tree_fault_case(lambda job, record: [(record + 24, record + 24),
                                                   (job.q_addr, job.q_addr)])
