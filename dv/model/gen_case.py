@@ -1316,6 +1316,11 @@ from gen_tree_faults import SCENARIOS as TREE_FAULT_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(TREE_FAULT_SCENARIOS)
 
+# SCENARIOS OF READ FAULTS ON SHARED BEATS
+from gen_beat_faults import SCENARIOS as BEAT_FAULT_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(BEAT_FAULT_SCENARIOS)
+
 
 def build(name, seed=None):
     builder, default_seed = SCENARIOS[name]
