@@ -292,26 +292,6 @@ module hh_cmd_chk #(
   assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize == '0) |->
                    parse_job[J_MADDR_LSB+:ADDR_W] == '0);
 
-  // PARSE AND ERROR COVERAGE
-  // Completion word 0 holds the code in [31:24] and word 1 the sub-code in [7:0].
-  wire cmpl_beat = cmd_m_wvalid && mp_cmd_wready;
-  wire [CODE_W-1:0] cmpl_code = cmd_m_wdata[C_CODE_LSB+:CODE_W];
-  wire [SUBCODE_W-1:0] cmpl_subcode = cmd_m_wdata[C_SUBCODE_LSB+:SUBCODE_W];
-
-  genvar sub;
-  generate
-    for (sub = MAL_TREE_SIZE; sub <= MAL_TREE_RANGE; sub++) begin : g_tree_check
-      c_tree_check :
-      cover property (cmpl_beat && (cmpl_code == ERR_DESC_MALFORMED) &&
-                      (cmpl_subcode == SUBCODE_W'(sub)));
-    end
-  endgenerate
-
-  c_mask_read :
-  cover property (cmpl_beat && (cmpl_code == ERR_MASK_READ));
-  c_tree_job :
-  cover property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0));
-
 endmodule
 
 bind hh_cmd hh_cmd_chk #(

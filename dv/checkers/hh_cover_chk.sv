@@ -217,11 +217,17 @@ module hh_cover_chk #(
   // attend bits of hh_score_tree's second stage
   logic [NUM_ROWS-1:0] tree_cut_bitmap;
   logic [NUM_ROWS-1:0] tree_cut_lo;
-  always_ff @(posedge clk) begin
-    if (tree_valid_s1) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_cut_bitmap <= '0;
+      tree_cut_lo <= '0;
+    end else if (tree_valid_s1) begin
       tree_cut_bitmap <= {NUM_ROWS{tree_pass_s1 && !tree_prefix_s1}} & tree_lo_ok_s1 & ~tree_bit;
       tree_cut_lo <= {NUM_ROWS{tree_pass_s1}} & ~tree_lo_ok_s1 &
           (tree_bit | {NUM_ROWS{tree_prefix_s1}});
+    end else begin
+      tree_cut_bitmap <= '0;
+      tree_cut_lo <= '0;
     end
   end
 

@@ -1,62 +1,64 @@
 // Bound assertions of hh_deq: latencies, query-load protocol, tree-mask loads and bank credits.
-module hh_deq_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  3:0] cmd_abort,
-    input logic         seq_deq_rec_valid,
-    input logic         deq_rec_pop,
-    input logic         deq_m_arvalid,
-    input logic         mp_deq_arready,
-    input logic [ 47:0] deq_m_araddr,
-    input logic [  7:0] deq_m_arlen,
-    input logic         mp_deq_rvalid,
-    input logic         deq_q_we,
-    input logic         deq_q_bank,
-    input logic         deq_q_loaded,
-    input logic         score_bank_free,
-    input logic         kvf_k_valid,
-    input logic [  1:0] kvf_k_kind,
-    input logic [  1:0] kvf_k_tag,
-    input logic [ 23:0] kvf_k_pos,
-    input logic         kvf_k_chunk,
-    input logic         kvf_k_last,
-    input logic         kvf_v_valid,
-    input logic         kvf_v_chunk,
-    input logic         deq_k_valid,
-    input logic [  1:0] deq_k_kind,
-    input logic [  1:0] deq_k_tag,
-    input logic [ 23:0] deq_k_pos,
-    input logic         deq_k_chunk,
-    input logic         deq_k_last,
-    input logic         deq_v_valid,
-    input logic         deq_v_chunk,
-    input logic         deq_fault_valid,
-    input logic         deq_pp_valid,
-    input logic         deq_pp_in_ready,
-    input logic [  1:0] deq_pp_tag,
-    input logic [  1:0] deq_cur_tag_q,
-    input logic         deq_bf_valid,
-    input logic [  1:0] deq_bank_busy,
-    input logic         deq_bank_free_ptr,
-    input logic         deq_issue_any,
-    input logic [  1:0] deq_issue_tag,
-    input logic         mp_deq_rlast,
-    input logic [  1:0] deq_rsp_tag,
-    input logic [  1:0] deq_fault_tag,
-    input logic [  7:0] deq_fault_code,
-    input logic         deq_rsp_mask,
-    input logic         deq_issue_mask,
-    input logic [ 11:5] deq_mask_addr,
-    input logic [  1:0] deq_mask_len,
-    input logic         deq_rec_tree,
-    input logic [  6:0] deq_rec_tsize,
-    input logic [  7:0] deq_rec_rows,
-    input logic [  7:0] deq_tree_we,
-    input logic         deq_tree_bank,
-    input logic [511:0] deq_tree_bitmap,
-    input logic         deq_tree_done,
-    input logic         deq_tree_done_slot,
-    input logic [  1:0] deq_slot_valid
+module hh_deq_chk #(
+    parameter int NUM_ROWS = 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            3:0] cmd_abort,
+    input logic                   seq_deq_rec_valid,
+    input logic                   deq_rec_pop,
+    input logic                   deq_m_arvalid,
+    input logic                   mp_deq_arready,
+    input logic [           47:0] deq_m_araddr,
+    input logic [            7:0] deq_m_arlen,
+    input logic                   mp_deq_rvalid,
+    input logic                   deq_q_we,
+    input logic                   deq_q_bank,
+    input logic                   deq_q_loaded,
+    input logic                   score_bank_free,
+    input logic                   kvf_k_valid,
+    input logic [            1:0] kvf_k_kind,
+    input logic [            1:0] kvf_k_tag,
+    input logic [           23:0] kvf_k_pos,
+    input logic                   kvf_k_chunk,
+    input logic                   kvf_k_last,
+    input logic                   kvf_v_valid,
+    input logic                   kvf_v_chunk,
+    input logic                   deq_k_valid,
+    input logic [            1:0] deq_k_kind,
+    input logic [            1:0] deq_k_tag,
+    input logic [           23:0] deq_k_pos,
+    input logic                   deq_k_chunk,
+    input logic                   deq_k_last,
+    input logic                   deq_v_valid,
+    input logic                   deq_v_chunk,
+    input logic                   deq_fault_valid,
+    input logic                   deq_pp_valid,
+    input logic                   deq_pp_in_ready,
+    input logic [            1:0] deq_pp_tag,
+    input logic [            1:0] deq_cur_tag_q,
+    input logic                   deq_bf_valid,
+    input logic [            1:0] deq_bank_busy,
+    input logic                   deq_bank_free_ptr,
+    input logic                   deq_issue_any,
+    input logic [            1:0] deq_issue_tag,
+    input logic                   mp_deq_rlast,
+    input logic [            1:0] deq_rsp_tag,
+    input logic [            1:0] deq_fault_tag,
+    input logic [            7:0] deq_fault_code,
+    input logic                   deq_rsp_mask,
+    input logic                   deq_issue_mask,
+    input logic [           11:5] deq_mask_addr,
+    input logic [            1:0] deq_mask_len,
+    input logic                   deq_rec_tree,
+    input logic [            6:0] deq_rec_tsize,
+    input logic [   NUM_ROWS-1:0] deq_rec_rows,
+    input logic [   NUM_ROWS-1:0] deq_tree_we,
+    input logic                   deq_tree_bank,
+    input logic [NUM_ROWS*64-1:0] deq_tree_bitmap,
+    input logic                   deq_tree_done,
+    input logic                   deq_tree_done_slot,
+    input logic [            1:0] deq_slot_valid
 );
 
   `include "hh_defs.vh"
@@ -212,11 +214,11 @@ module hh_deq_chk (
   logic pop_bank;
   logic gate_bank;
   logic [6:0] bank_tsize[2];
-  logic [7:0] bank_written[2];
+  logic [NUM_ROWS-1:0] bank_written[2];
   logic [NUM_TAGS-1:0] faulted;
   logic [NUM_TAGS-1:0] abort_q;
-  logic [8:0] pass_queue[$];  // {tree, rows}
-  logic [8:0] gate_pass;
+  logic [NUM_ROWS:0] pass_queue[$];  // {tree, rows}
+  logic [NUM_ROWS:0] gate_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,7 +244,7 @@ module hh_deq_chk (
       if (deq_tree_we != '0) begin
         bank_written[deq_tree_bank] <= deq_tree_we |
             ((score_bank_free && (deq_bank_free_ptr == deq_tree_bank)) ?
-            8'd0 : bank_written[deq_tree_bank]);
+            '0 : bank_written[deq_tree_bank]);
       end
       // A faulted job keeps the mark until its abort ends with its completion.
       abort_q <= cmd_abort;
@@ -253,7 +255,7 @@ module hh_deq_chk (
     end
   end
 
-  for (genvar r = 0; r < 8; r++) begin : g_row
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
     a_bits_below_size :
     assert property (@(posedge clk) disable iff (!rst_n)
       deq_tree_we[r] |-> ((deq_tree_bitmap[r*64+:64] >> bank_tsize[deq_tree_bank]) == '0));
@@ -261,8 +263,8 @@ module hh_deq_chk (
 
   a_tree_keys_after_bitmaps :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (kvf_k_valid && (kvf_k_kind == KIND_DATA_C) && gate_pass[8] && !cmd_abort[kvf_k_tag] &&
-      !faulted[kvf_k_tag]) |-> ((bank_written[gate_bank] & gate_pass[7:0]) == gate_pass[7:0]));
+    (kvf_k_valid && (kvf_k_kind == KIND_DATA_C) && gate_pass[NUM_ROWS] && !cmd_abort[kvf_k_tag] &&
+      !faulted[kvf_k_tag]) |-> ((bank_written[gate_bank] & gate_pass[NUM_ROWS-1:0]) == gate_pass[NUM_ROWS-1:0]));
 
   a_tree_write_loaded_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,23 +292,25 @@ module hh_deq_chk (
 
 endmodule
 
-bind hh_deq hh_deq_chk u_chk (
+bind hh_deq hh_deq_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_chk (
     .*,
-    .deq_pp_tag       (deq_pp_out[1:0]),
-    .deq_bf_valid     (u_qload.deq_bf_valid),
-    .deq_bank_busy    (u_qload.deq_bank_busy_q),
-    .deq_bank_free_ptr(u_qload.deq_bank_free_ptr_q),
-    .deq_issue_any    (u_qload.deq_issue_any),
-    .deq_issue_tag    (u_qload.deq_cur_tag_q),
-    .deq_rsp_tag      (u_qload.deq_rsp_tag),
-    .deq_rsp_mask     (u_qload.deq_bf_mask),
-    .deq_issue_mask   (u_qload.deq_issue_mask),
-    .deq_mask_addr    (u_qload.deq_cur_maddr_q[11:5]),
-    .deq_mask_len     (u_qload.deq_cur_mlen_q),
-    .deq_rec_tree     (seq_deq_rec[R_TREE_BIT]),
-    .deq_rec_tsize    (seq_deq_rec[R_TSIZE_LSB+:TSIZE_W]),
-    .deq_rec_rows     (seq_deq_rec[R_ROWS_LSB+:NUM_ROWS]),
-    .deq_tree_done    (u_qload.deq_tree_done),
+    .deq_pp_tag        (deq_pp_out[1:0]),
+    .deq_bf_valid      (u_qload.deq_bf_valid),
+    .deq_bank_busy     (u_qload.deq_bank_busy_q),
+    .deq_bank_free_ptr (u_qload.deq_bank_free_ptr_q),
+    .deq_issue_any     (u_qload.deq_issue_any),
+    .deq_issue_tag     (u_qload.deq_cur_tag_q),
+    .deq_rsp_tag       (u_qload.deq_rsp_tag),
+    .deq_rsp_mask      (u_qload.deq_bf_mask),
+    .deq_issue_mask    (u_qload.deq_issue_mask),
+    .deq_mask_addr     (u_qload.deq_cur_maddr_q[11:5]),
+    .deq_mask_len      (u_qload.deq_cur_mlen_q),
+    .deq_rec_tree      (seq_deq_rec[R_TREE_BIT]),
+    .deq_rec_tsize     (seq_deq_rec[R_TSIZE_LSB+:TSIZE_W]),
+    .deq_rec_rows      (seq_deq_rec[R_ROWS_LSB+:NUM_ROWS]),
+    .deq_tree_done     (u_qload.deq_tree_done),
     .deq_tree_done_slot(u_qload.deq_tree_done_slot),
-    .deq_slot_valid   (u_qload.deq_slot_valid_q)
+    .deq_slot_valid    (u_qload.deq_slot_valid_q)
 );

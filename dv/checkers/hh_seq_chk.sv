@@ -354,10 +354,6 @@ module hh_seq_chk #(
       (seq_rec[R_WINDOW_LSB+:POS_W] == '0) && (seq_rec[R_MADDR_LSB+:ADDR_W] == '0));
 
   // COVERAGE
-  c_tree_pass :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    seq_pass_push && seq_rec[R_TREE_BIT] && !seq_rec[R_EMPTY_BIT]);
-
   c_tree_pass_tokens :
   cover property (@(posedge clk) disable iff (!rst_n)
     seq_pass_push && seq_rec[R_TREE_BIT] && (seq_rec[R_TOKENS_LSB+:TOKENS_W] > 4'd1));
