@@ -526,6 +526,13 @@ therefore read twice, once for the tokens of each entry, because the engine
 does not compare entries. Otherwise every page a job needs is read once per
 job. The engine reads no page or scale that no row needs.
 
+Of a needed page the engine reads the 128-byte beats of the slice that hold
+the pass's keys in that page, from the first to the last, and the 32-byte
+beats of the per-token scales that hold their scales. Such a beat can carry a
+token that the pass does not need (at d = 64 with one-byte elements a beat
+holds two tokens, and a scale beat holds eight), and a read error on any beat
+that is read ends the job with its code.
+
 Block-table entries are read in aligned 32-byte beats, once per pass, so an
 entry outside the pass's range is read when it shares a beat with one inside
 it. Such an entry is never checked or used.
