@@ -191,36 +191,43 @@ def run_test(copy, test, args):
 
 
 def locate(row, lines):
-    """Index of the row's old text: its recorded line, else the nearest line that holds it."""
+    """Index of the row's old text, or the reason it cannot be placed.
+
+    A moved line is followed only when its text stands once in the file, because
+    the nearest of several copies need not be the drawn one.
+    """
     index = int(row["line"]) - 1
     if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
-        return index
+        return index, None
     hits = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
     if not hits:
-        return None
-    return min(hits, key=lambda number: abs(number - index))
+        return None, "old text gone"
+    if len(hits) > 1:
+        return None, "line moved, old text not unique"
+    return hits[0], None
 
 
 def apply_mutant(row, root):
-    """Writes the row's fault into the tree at root and returns its line number, or None."""
+    """Writes the row's fault into the tree at root and returns its line number and
+    the reason for a failure."""
     target = os.path.join(root, row["file"])
     lines = open(target).read().split("\n")
-    index = locate(row, lines)
+    index, reason = locate(row, lines)
     if index is None:
-        return None
+        return None, reason
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
-    return index + 1
+    return index + 1, None
 
 
 def run_row(row, args):
     copy = os.path.abspath(os.path.join(args.build, row["id"]))
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    number = apply_mutant(row, copy)
+    number, reason = apply_mutant(row, copy)
     if number is None:
         shutil.rmtree(copy, ignore_errors=True)
-        return row, "old text gone"
+        return row, reason
     row["line"] = str(number)
     tests = [row["test"]] if row["test"] else UNIT_TESTS[row["unit"]]
     outcome = "survived"
@@ -257,9 +264,9 @@ def prove_row(row, args):
     shutil.rmtree(work, ignore_errors=True)
     gate = os.path.join(work, "gate")
     shutil.copytree("rtl", os.path.join(gate, "rtl"))
-    number = apply_mutant(row, gate)
+    number, reason = apply_mutant(row, gate)
     if number is None:
-        return row, "old text gone"
+        return row, reason
     row["line"] = str(number)
     config = os.path.join(work, f"{row['id']}.{tool}")
     text = open(template).read()
