@@ -251,6 +251,10 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
   query or bitmap read failed, because their keys may reach the gate before
   the abort does.
+- Mutant M33 (merge jobs given QPOS all ones at parse) is caught by the bound
+  assertion `a_merge_job_qpos`, which checks a field of the job record that
+  no output shows. Whether an output of `tree_parse_edges` changes with it was
+  not checked.
 - A read of the tree-mask RTL found no functional fault, but it carries state
   and logic that could be simpler. `hh_deq_tree` folds rows onto tokens again,
   which `hh_seq` already does, and keeps a 64-bit mask of N and a word index
