@@ -15,6 +15,7 @@ MASK_RECORD = 1 << P["MASK_REC_LOG2"]
 MASK_WORD_BYTES = P["MASK_WORD_W"] // 8
 BASE_ALIGN = 4096
 BEAT_BYTES = P["M_BEAT_BYTES"]
+KV_BEAT_BYTES = P["KV_BEAT_BYTES"]
 
 JOB_DECODE = P["JOB_DECODE"]
 JOB_PREFILL = P["JOB_PREFILL"]
@@ -290,9 +291,9 @@ def attend_matrix(desc, job_pass, bitmaps=None):
 # ADDRESSES
 
 
-def beat_span(first, last):
-    """First and last byte of the aligned M-port beats that hold bytes first to last."""
-    return first - first % BEAT_BYTES, last - last % BEAT_BYTES + BEAT_BYTES - 1
+def beat_span(first, last, beat=BEAT_BYTES):
+    """First and last byte of the aligned beats that hold bytes first to last."""
+    return first - first % beat, last - last % beat + beat - 1
 
 
 def row_offset(desc, kvidx, row):
@@ -470,7 +471,8 @@ def _pass_keys(desc, regs, mem, job_pass, result):
             addr = page_slice_addr(desc, regs, pool_base, page, job_pass.head)
             addr += tokens.start * d * eb
             raw[keys] = mem.read(addr, ntok * d * eb).view(word).reshape(ntok, d)
-            result.reads.append((code, addr, addr + ntok * d * eb - 1))
+            result.reads.append((code, *beat_span(addr, addr + ntok * d * eb - 1,
+                                                  KV_BEAT_BYTES)))
         if desc.smode == P["SMODE_TOKEN"]:
             for scale_base, scales, code in ((regs.kscale_base, k_scale, P["ERR_K_READ"]),
                                              (regs.vscale_base, v_scale, P["ERR_V_READ"])):

@@ -504,12 +504,14 @@ def test_read_errors_get_their_codes():
     assert bits_at(entry, 0, 16) == 0
 
 
-def beat_fault_code(seed, fields, faults, length=48, page_size=16, heads=1):
+def beat_fault_code(seed, fields, faults, length=48, page_size=16, heads=1, head_dim=128,
+                    dtype=None):
     """Code of one decode whose faults are given as (first, last) by faults(case, seq, desc)."""
     case = CaseBuilder(seed)
     smode = fields.get("smode", P["SMODE_HEAD"])
-    dtype = FP8 if smode == P["SMODE_HEAD"] else INT8
-    seq = case.add_sequence(length, page_size, dtype, 128, heads=heads, smode=smode)
+    if dtype is None:
+        dtype = FP8 if smode == P["SMODE_HEAD"] else INT8
+    seq = case.add_sequence(length, page_size, dtype, head_dim, heads=heads, smode=smode)
     desc = case.submit(case.job(seq, group=4, **fields))
     for first, last in faults(case, seq, desc):
         case.fault(first, last)
@@ -575,6 +577,46 @@ def test_head_scale_faults_charge_whole_beats():
     code = beat_fault_code(93, {}, lambda case, seq, desc: [(desc.aux_addr + 32,
                                                               desc.aux_addr + 39)])
     assert code == 0
+
+
+def kv_token(case, seq, desc, pool, index, token):
+    """First and last byte of one token of KV head 0 in entry index's page."""
+    size = desc.head_dim * model.element_bytes(desc)
+    addr = model.page_slice_addr(desc, case.regs, pool, seq.pages[index], 0) + token * size
+    return addr, addr + size - 1
+
+
+def test_kv_faults_charge_whole_beats():
+    regs = CaseBuilder(94).regs
+    pools = ((regs.kpool_base, P["ERR_K_READ"]), (regs.vpool_base, P["ERR_V_READ"]))
+    for dtype, smode in ((FP8, P["SMODE_HEAD"]), (INT8, P["SMODE_TOKEN"])):
+        for pool, code in pools:
+            # window of 5 at LENGTH 48: keys 43 to 47, key 42 shares the beat of key 43
+            found = beat_fault_code(94, dict(smode=smode, window=5), lambda case, seq, desc: [
+                kv_token(case, seq, desc, pool, 2, 10)], head_dim=64, dtype=dtype)
+            assert found == code
+
+            # LENGTH 47: key 46 is the last, token 15 of its page shares its beat
+            found = beat_fault_code(94, dict(smode=smode), lambda case, seq, desc: [
+                kv_token(case, seq, desc, pool, 2, 15)], length=47, head_dim=64, dtype=dtype)
+            assert found == code
+
+            # key 41 sits in the beat before the first one read
+            found = beat_fault_code(94, dict(smode=smode, window=5), lambda case, seq, desc: [
+                kv_token(case, seq, desc, pool, 2, 9)], head_dim=64, dtype=dtype)
+            assert found == 0
+
+    # at d = 128 with FP8 every token fills its own beat
+    for pool, code in pools:
+        found = beat_fault_code(94, dict(window=5), lambda case, seq, desc: [
+            kv_token(case, seq, desc, pool, 2, 10)], dtype=FP8)
+        assert found == 0
+        found = beat_fault_code(94, {}, lambda case, seq, desc: [
+            kv_token(case, seq, desc, pool, 2, 15)], length=47, dtype=FP8)
+        assert found == 0
+        found = beat_fault_code(94, dict(window=5), lambda case, seq, desc: [
+            kv_token(case, seq, desc, pool, 2, 11)], dtype=FP8)
+        assert found == code
 
 
 def test_generated_case_expects_guards_and_rejections():
