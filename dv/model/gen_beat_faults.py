@@ -1,3 +1,4 @@
+import hh_model as model
 from gen_case import FP8, INT8
 from gen_tree_faults import RECORD, WORD, TreeCase, expect_code
 from hh_params import P
@@ -8,9 +9,9 @@ TOKEN = P["SMODE_TOKEN"]
 
 
 def scenario_shared_beat_errors(seed):
-    """Read errors on bytes that only share an M-port beat with bytes the job needs, each
-    faulted job followed by a clean one. The beat is read whole, so each job ends with the
-    read's code. A scale beat and a bitmap beat that no row needs carry faults too, and
+    """Read errors on bytes that only share a beat with bytes the job needs, each faulted
+    job followed by a clean one. The beat is read whole, so each job ends with the read's
+    code. A scale beat, a bitmap beat and a K beat that no row needs carry faults too, and
     those jobs must complete."""
     case = TreeCase(seed)
     regs = case.regs
@@ -31,6 +32,11 @@ def scenario_shared_beat_errors(seed):
 
     def record(desc):
         return regs.mask_base + RECORD * desc.tindex
+
+    def key(seq, desc, pool, index, token, head=0):
+        size = desc.head_dim * model.element_bytes(desc)
+        addr = model.page_slice_addr(desc, regs, pool, seq.pages[index], head) + token * size
+        return addr, addr + size - 1
 
     good()
 
@@ -101,6 +107,40 @@ def scenario_shared_beat_errors(seed):
     seq = case.add_sequence(90, 16, FP8, 64, heads=1)
     desc = case.tree_job(seq, 20, 75, group=2, tokens=4)
     faulted(desc, record(desc) + 12 * WORD, record(desc) + 16 * WORD - 1, 0)
+
+    # K AND V PAGE BEATS
+    # d = 64 with one-byte elements puts two tokens in a 128-byte beat
+    # window of 5 at LENGTH 48: keys 43 to 47, the K of key 42 faulted
+    seq = case.add_sequence(48, 16, FP8, 64, heads=1)
+    desc = case.job(seq, group=4, window=5)
+    faulted(desc, *key(seq, desc, regs.kpool_base, 2, 10), P["ERR_K_READ"])
+
+    # the same with INT8, per-token scales and the V of key 42 faulted
+    seq = case.add_sequence(48, 16, INT8, 64, heads=1, smode=TOKEN)
+    desc = case.job(seq, group=4, window=5, smode=TOKEN)
+    faulted(desc, *key(seq, desc, regs.vpool_base, 2, 10), P["ERR_V_READ"], "DECERR")
+
+    # prefill of tokens 40 to 43 at KV_FIRST 1 with a window of 20: keys 21 to 43, so page 1
+    # is read from token 5, the V of key 20 faulted
+    seq = case.add_sequence(60, 16, INT8, 64, heads=2, smode=TOKEN)
+    desc = case.job(seq, opcode=PREFILL, group=2, tokens=4, qpos=40, kvfirst=1, window=20,
+                    smode=TOKEN)
+    faulted(desc, *key(seq, desc, regs.vpool_base, 1, 4, head=1), P["ERR_V_READ"])
+
+    # decode at LENGTH 47 with key 46 last, the K of token 47 faulted
+    seq = case.add_sequence(47, 16, INT8, 64, heads=1)
+    desc = case.job(seq, group=8)
+    faulted(desc, *key(seq, desc, regs.kpool_base, 2, 15), P["ERR_K_READ"], "DECERR")
+
+    # the same decode over FP8 with the V of token 47 faulted
+    seq = case.add_sequence(47, 16, FP8, 64, heads=1)
+    desc = case.job(seq, group=8)
+    faulted(desc, *key(seq, desc, regs.vpool_base, 2, 15), P["ERR_V_READ"])
+
+    # at d = 128 with FP8 each token has its own beat, so the K of key 42 is never read
+    seq = case.add_sequence(48, 16, FP8, 128, heads=1)
+    desc = case.job(seq, group=4, window=5)
+    faulted(desc, *key(seq, desc, regs.kpool_base, 2, 10), 0)
 
     case.run()
     for position, code in expected.items():
