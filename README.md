@@ -242,11 +242,11 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 - The register port's READY outputs are registers, so each is high at most
   every other cycle, and an access presented in the first cycle after reset
   waits one cycle.
-- The reference model charges a read error on a block-table entry or a scale
-  to the exact bytes it reads, while the engine reads whole 32-byte beats. A
-  fault range on another byte of the same beat would end the job in the
-  engine but not in the model. Every test places its faults on the bytes that
-  are read.
+- The testbench's read-once check allows a job every beat of its KV heads'
+  slices in the pages it needs, once per block-table entry that names the
+  page. It does not check that a pass reads only the beats from its first key
+  in a page to its last, so an extra K or V beat at either end of that span is
+  caught only where a test places a fault on it, as `shared_beat_errors` does.
 - The bound check that no key of a tree pass enters before the pass's
   bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
   query or bitmap read failed, because their keys may reach the gate before
