@@ -141,8 +141,9 @@ def write_table(rows):
 
 # Tests tried, in order, when a row has no catching test yet.
 UNIT_TESTS = {
-    "cmd": ["reg_access", "malformed_only", "tree_malformed", "tree_parse_edges", "cmpl_order", "ring_wrap", "irq", "quiesce",
-            "reset_mid", "ring_errors", "decode_fp8", "drain", "watchdog", "random_faults"],
+    "cmd": ["reg_access", "malformed_only", "tree_malformed", "tree_parse_edges", "cmpl_order",
+            "ring_wrap", "irq", "quiesce", "reset_mid", "ring_errors", "decode_fp8", "drain",
+            "watchdog", "random_faults"],
     "seq": ["decode_heads", "prefill", "window", "partition", "decode_fp8", "random_mix",
             "tree_random_g1", "tree_window", "tree_split", "tree_out_of_pool"],
     "bt": ["out_of_pool", "decode_fp8", "read_errors", "decode_heads", "dr4_late_bt_error"],
