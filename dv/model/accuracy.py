@@ -20,6 +20,7 @@ import hh_fp as fp  # noqa: E402
 import hh_model as model  # noqa: E402
 from gen_case import FP8, INT8, BF16, CaseBuilder  # noqa: E402
 from hh_params import P  # noqa: E402
+from tree_mask import chain_tree, tree_from_parents, write_record  # noqa: E402, F401
 
 TARGET_P999 = 2.0 ** -9
 TARGET_MAX = 2.0 ** -7
@@ -216,35 +217,19 @@ def context_case(cache, length, d, seed, spread=None, keys=None, values=None, qu
 
 def random_tree(rng, nodes):
     """Bitmaps of a random tree in which every node follows an earlier one or the prefix."""
-    words = []
-    for n in range(nodes):
-        parent = int(rng.integers(-1, n)) if n else -1
-        words.append((words[parent] if parent >= 0 else 0) | 1 << n)
-    return words
-
-
-def chain_tree(nodes):
-    return [(1 << (n + 1)) - 1 for n in range(nodes)]
+    return tree_from_parents([int(rng.integers(-1, n)) if n else -1 for n in range(nodes)])
 
 
 def place_tree(case, index, words):
     """Writes record index of a tree-mask table, placing the table on first use."""
     if not case.regs.mask_base:
         case.regs.mask_base = case.alloc(model.MASK_RECORD * 64, 4096)
-    addr = case.regs.mask_base + model.MASK_RECORD * index
-    case.mem.write(addr, np.array(words, "<u8"))
-    return addr
+    write_record(case, index, words)
+    return case.regs.mask_base + model.MASK_RECORD * index
 
 
-def merge_job(case, partition):
-    """The merge of a partition job, with its T."""
-    desc = case.merge_job(partition)
-    if partition.tokens > 1:
-        size = partition.kvheads * partition.tokens * partition.group * partition.head_dim * 2
-        desc.tokens = partition.tokens
-        desc.out_addr = case.guarded(size, 512)
-        case.regions[id(desc)] = (desc.out_addr, size)
-    return desc
+# The model tests still call this name.
+merge_job = CaseBuilder.merge_job
 
 
 def tree_case(cache, d, group, spread, seed, prefix=4096, nodes=64, splits=4):
@@ -268,7 +253,7 @@ def tree_case(cache, d, group, spread, seed, prefix=4096, nodes=64, splits=4):
     whole.smscale = split.smscale = scale
     for desc in (whole, split):
         case.submit(desc)
-        case.submit(merge_job(case, desc))
+        case.submit(case.merge_job(desc))
     case.run()
     return case
 

@@ -197,10 +197,11 @@ class CaseBuilder:
         return desc
 
     def merge_job(self, partition_desc):
+        """Merge of a partition job's records, at the partition job's G and T."""
         d = partition_desc.head_dim
-        rows = partition_desc.kvheads * partition_desc.group
+        rows = partition_desc.kvheads * partition_desc.tokens * partition_desc.group
         desc = Descriptor(opcode=P["JOB_MERGE"], dtype=0, smode=0, hd=partition_desc.hd, ps=0,
-                          fence=1, group=partition_desc.group, tokens=1,
+                          fence=1, group=partition_desc.group, tokens=partition_desc.tokens,
                           kvheads=partition_desc.kvheads, length=0, smscale=0,
                           part_first=partition_desc.part_first,
                           part_count=partition_desc.part_count,

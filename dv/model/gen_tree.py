@@ -2,13 +2,12 @@ import numpy as np
 
 import hh_fp as fp
 import hh_model as model
-from gen_case import BF16, FP8, INT8, CaseBuilder, Sequence, perf_case
-from hh_desc import Descriptor
+from gen_case import BF16, FP8, INT8, Sequence
+from hh_desc import HD_CODES, PS_CODES, Descriptor
 from hh_params import P
+from tree_mask import RECORD_BYTES, TREE_NODES, TreeCase, chain_tree, random_tree, write_record
 
 MASK_BASE = 0x0009_A000_0000
-RECORD_BYTES = 1 << P["MASK_REC_LOG2"]
-TREE_NODES = P["TREE_MAX"]
 PREFILL = P["JOB_PREFILL"]
 PARTITION = P["JOB_PARTITION"]
 HEAD = P["SMODE_HEAD"]
@@ -17,49 +16,11 @@ NAN_BF16 = 0x7FC0
 ALL_BITS = (1 << 64) - 1
 
 
-class TreeCase(CaseBuilder):
-    """Case with a tree-mask table, and partial states placed in memory before the run."""
-
-    def __init__(self, seed, **options):
-        super().__init__(seed, **options)
-        use_mask_table(self)
-        self.preset = []  # (address, bytes) that no job writes
-
-    def place(self, addr, data):
-        self.mem.write(addr, data)
-        self.preset.append((addr, data))
-
-    def expected(self):
-        expect = super().expected()
-        for addr, data in self.preset:
-            expect.set(addr, data)
-        return expect
-
-
-def use_mask_table(case):
-    case.regs.mask_base = MASK_BASE
-    case.records = set()
+def tree_case(seed, **options):
+    return TreeCase(seed, MASK_BASE, **options)
 
 
 # TREES
-
-
-def random_tree(rng, size, chain_share=0.5):
-    """Bitmaps of a tree in node order: each node names itself and its ancestors."""
-    bitmaps = []
-    for node in range(size):
-        if node == 0:
-            parent_bits = 0
-        elif rng.random() < chain_share:
-            parent_bits = bitmaps[node - 1]
-        else:
-            parent_bits = bitmaps[int(rng.integers(0, node))]
-        bitmaps.append(parent_bits | (1 << node))
-    return bitmaps
-
-
-def chain_tree(size):
-    return [(1 << (node + 1)) - 1 for node in range(size)]
 
 
 def random_word(rng):
@@ -74,15 +35,14 @@ def high_bits(rng, bitmaps, size, share=0.4):
 
 
 def add_record(case, bitmaps, index=None):
-    """Writes a tree-mask record, with random words for the nodes past the tree."""
+    """Writes a tree-mask record at a random free TREE_INDEX, with random words for the
+    nodes past the tree."""
     if index is None:
         index = int(case.rng.integers(0, 1 << P["D_TINDEX_W"]))
         while index in case.records:
             index = int(case.rng.integers(0, 1 << P["D_TINDEX_W"]))
     case.records.add(index)
-    words = [random_word(case.rng) for _ in range(TREE_NODES)]
-    words[:len(bitmaps)] = bitmaps
-    case.mem.write(case.regs.mask_base + RECORD_BYTES * index, np.array(words, dtype="<u8"))
+    write_record(case, index, bitmaps, [random_word(case.rng) for _ in range(TREE_NODES)])
     return index
 
 
@@ -132,19 +92,6 @@ def tree_job(case, seq, size, record, node, opcode=PREFILL, **options):
                     **options)
 
 
-def tree_merge(case, part):
-    """Merge of a partition job's records with its G and T."""
-    d = part.head_dim
-    rows = part.kvheads * part.tokens * part.group
-    desc = Descriptor(opcode=P["JOB_MERGE"], dtype=0, smode=0, hd=part.hd, ps=0, fence=1,
-                      group=part.group, tokens=part.tokens, kvheads=part.kvheads, length=0,
-                      smscale=0, part_first=part.part_first, part_count=part.part_count,
-                      user_tag=int(case.rng.integers(1, 0x10000)), aux_addr=part.out_addr)
-    desc.out_addr = case.guarded(rows * d * 2, 512)
-    case.regions[id(desc)] = (desc.out_addr, rows * d * 2)
-    return desc
-
-
 def result_of(case, desc):
     for job, result in zip(case.descs, case.results):
         if job is desc:
@@ -192,7 +139,7 @@ def same_writes(case, first, second):
 def scenario_tree_chain(seed):
     """Chain trees against the prefill, or for the last node the plain partition job and
     merge, over copies of the same data with the same queries."""
-    case = TreeCase(seed)
+    case = tree_case(seed)
     pairs = []
     used = set()
 
@@ -245,8 +192,8 @@ def scenario_tree_chain(seed):
     for window in (0, 300):
         tree, ref = pair(seq, size, size - 1, opcode=PARTITION, group=4, tokens=1,
                          window=window, part_pages=8, part_count=5)
-        tree_merged = case.submit(tree_merge(case, tree))
-        ref_merged = case.submit(tree_merge(case, ref))
+        tree_merged = case.submit(case.merge_job(tree))
+        ref_merged = case.submit(case.merge_job(ref))
         merges.append((tree_merged, ref_merged))
 
     case.run()
@@ -266,7 +213,7 @@ def tree_random_of(group):
     most = 8 // group
 
     def build(seed):
-        case = TreeCase(seed)
+        case = tree_case(seed)
         rng = case.rng
         for number, (dtype, smode) in enumerate(configs):
             size = sizes[(number + offset) % 3]
@@ -302,7 +249,7 @@ def tree_random_of(group):
 def scenario_tree_window(seed):
     """Windows above 64 over trees whose rows sit at different depths, so that each row's
     own bound cuts the prefix at a key of its own, inside pages and across page edges."""
-    case = TreeCase(seed)
+    case = tree_case(seed)
     rng = case.rng
 
     # A spine of 16 nodes with branches, so that depth and node number differ
@@ -342,12 +289,12 @@ def scenario_tree_window(seed):
     seq = case.add_sequence(300 + size, 16, BF16, 128, heads=1)
     part = case.submit(tree_job(case, seq, size, record, 4, opcode=PARTITION, group=1, tokens=8,
                                 window=70, part_pages=1, part_count=21))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
     copy = clone_sequence(case, seq, P["SMODE_NONE"])
     part = case.submit(tree_job(case, copy, size, record, 12, opcode=PARTITION, group=2,
                                 tokens=4, window=66, part_pages=2, part_first=7,
                                 part_count=4))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
 
     case.run()
     staggered = 0
@@ -369,7 +316,7 @@ def bitmaps_of(case, desc):
 def scenario_tree_split(seed):
     """Tree partition jobs with T above 1 and their merges at the same G and T, and a merge
     of records that another instance wrote with records of this one."""
-    case = TreeCase(seed)
+    case = tree_case(seed)
     rng = case.rng
 
     size = 40
@@ -377,11 +324,11 @@ def scenario_tree_split(seed):
     seq = case.add_sequence(700 + size, 16, FP8, 128, heads=2)
     part = case.submit(tree_job(case, seq, size, record, 8, opcode=PARTITION, group=1, tokens=8,
                                 kvheads=2, part_pages=8, part_count=6))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
     copy = clone_sequence(case, seq)
     part = case.submit(tree_job(case, copy, size, record, size - 4, opcode=PARTITION, group=2,
                                 tokens=4, kvheads=2, window=200, part_pages=8, part_count=6))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
 
     # Tree keys alone in the last partition, from PART_FIRST 1
     size = 64
@@ -389,7 +336,7 @@ def scenario_tree_split(seed):
     seq = case.add_sequence(128 + size, 32, BF16, 256, heads=1)
     part = case.submit(tree_job(case, seq, size, record, 30, opcode=PARTITION, group=4, tokens=2,
                                 part_pages=2, part_first=1, part_count=5))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
 
     # Partitions 0 to 2 from another instance, placed as the model writes them
     size = 24
@@ -408,7 +355,7 @@ def scenario_tree_split(seed):
         raise AssertionError("the other instance's partition job did not write its records")
     for addr, data in made.writes:
         case.place(addr, data)
-    merge = case.submit(tree_merge(case, part))
+    merge = case.submit(case.merge_job(part))
     merge.part_first = 0
     merge.part_count = 5
     return case
@@ -417,7 +364,7 @@ def scenario_tree_split(seed):
 def scenario_tree_empty_row(seed):
     """Rows that attend no key: empty bitmaps with no prefix, and windows that leave whole
     partitions without a key."""
-    case = TreeCase(seed)
+    case = tree_case(seed)
     rng = case.rng
     tail = ALL_BITS ^ 1
 
@@ -445,12 +392,12 @@ def scenario_tree_empty_row(seed):
     seq = case.add_sequence(640 + size, 16, FP8, 128, heads=1)
     part = case.submit(tree_job(case, seq, size, record, 0, opcode=PARTITION, group=2, tokens=4,
                                 window=100, part_pages=2, part_count=21))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
     copy = clone_sequence(case, seq)
     part = case.submit(tree_job(case, copy, size, record, 0, opcode=PARTITION, group=1,
                                 tokens=8, window=100, part_pages=4, part_first=2,
                                 part_count=3))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
 
     # No prefix over three partitions, where the empty row stays empty after the merge
     size = 48
@@ -460,7 +407,7 @@ def scenario_tree_empty_row(seed):
     seq = case.add_sequence(size, 16, BF16, 64, heads=1)
     part = case.submit(tree_job(case, seq, size, record, 8, opcode=PARTITION, group=2, tokens=4,
                                 part_pages=1, part_count=3))
-    case.submit(tree_merge(case, part))
+    case.submit(case.merge_job(part))
 
     case.run()
     zeros = 0
@@ -481,15 +428,17 @@ def scenario_tree_empty_row(seed):
 
 def scenario_tree_nonfinite(seed):
     """Non-finite tree keys poison exactly the rows whose bitmaps name them."""
-    case = TreeCase(seed)
+    case = tree_case(seed)
     rng = case.rng
     regs = case.regs
     checks = []
 
     def flag_key(seq, head, key, pool, code):
         eb = fp.element_bytes(seq.dtype)
+        layout = Descriptor(dtype=seq.dtype, hd=HD_CODES[seq.head_dim],
+                            ps=PS_CODES[seq.page_size])
         page = seq.pages[key // seq.page_size]
-        addr = (pool + page * regs.page_stride + head * seq.page_size * seq.head_dim * eb
+        addr = (model.page_slice_addr(layout, regs, pool, page, head)
                 + (key % seq.page_size) * seq.head_dim * eb
                 + int(rng.integers(0, seq.head_dim)) * eb)
         case.mem.write(addr, np.array([code], "<u2" if eb == 2 else "u1"))
@@ -562,7 +511,7 @@ def scenario_tree_nonfinite(seed):
     flag_key(seq, 0, 224 + m, regs.kpool_base, 0xFF)
     part = case.submit(tree_job(case, seq, size, record, 4, opcode=PARTITION, group=2, tokens=4,
                                 part_pages=4, part_count=2))
-    merge = case.submit(tree_merge(case, part))
+    merge = case.submit(case.merge_job(part))
 
     case.run()
     for desc in checks:
@@ -615,8 +564,8 @@ def flagged_keys(case, desc, head):
 def perf_tree_of(group, dtype=FP8, head_dim=128):
     """A 4,096-token prefix and a 64-node tree, as tree jobs of floor(8 / G) nodes."""
     def build(seed):
-        case = perf_case(seed, dring_log2=7, cring_log2=7)
-        use_mask_table(case)
+        case = tree_case(seed, dring_log2=7, cring_log2=7)
+        case.backpressure = 0  # no RVALID gaps, as in perf_case
         size = 64
         record = add_record(case, random_tree(case.rng, size))
         seq = case.add_sequence(4096 + size, 16, dtype, head_dim, heads=1)

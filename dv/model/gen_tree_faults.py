@@ -1,9 +1,11 @@
 import numpy as np
 
 import hh_model as model
-from gen_case import BF16, FP8, INT8, CaseBuilder
-from hh_desc import DESC_FIELDS, Descriptor
+from gen_case import BF16, FP8, INT8
+from hh_desc import Descriptor
 from hh_params import P
+import tree_mask
+from tree_mask import RECORD_BYTES as RECORD, TREE_NODES, tree_from_parents, write_record
 
 PREFILL = P["JOB_PREFILL"]
 PARTITION = P["JOB_PARTITION"]
@@ -11,60 +13,47 @@ MERGE = P["JOB_MERGE"]
 DECODE = P["JOB_DECODE"]
 MASK_BASE = 0x009A_0000_0000
 TOP_MASK_BASE = (1 << 48) - 0x1_0000  # room for records 0 to 127 below 2^48
-RECORD = 1 << P["MASK_REC_LOG2"]
 WORD = P["MASK_WORD_W"] // 8
 
 
-class TreeCase(CaseBuilder):
-    """Case with a tree-mask table."""
+class TreeCase(tree_mask.TreeCase):
+    """Tree case at this file's table base, with records at the lowest free TREE_INDEX."""
 
     def __init__(self, seed, mask_base=MASK_BASE, **options):
-        super().__init__(seed, **options)
-        self.regs.mask_base = mask_base
-        self.next_record = 0
+        super().__init__(seed, mask_base, **options)
 
     def add_tree(self, bitmaps, index=None):
         """Writes one record and returns its TREE_INDEX. Words past the tree get junk."""
         if index is None:
-            index, self.next_record = self.next_record, self.next_record + 1
-        words = np.zeros(RECORD // WORD, dtype="<u8")
-        words[:] = self.rng.integers(0, 1 << 63, size=words.size, dtype=np.uint64)
-        words[:len(bitmaps)] = bitmaps
-        self.mem.write(self.regs.mask_base + RECORD * index, words)
+            index = min(set(range(len(self.records) + 1)) - self.records)
+        self.records.add(index)
+        junk = self.rng.integers(0, 1 << 63, size=TREE_NODES, dtype=np.uint64)
+        write_record(self, index, bitmaps, junk)
         return index
 
     def tree_job(self, seq, tree_size, qpos, bitmaps=None, **fields):
         """Tree job over the last tree_size keys of seq, with its own record."""
         if bitmaps is None:
-            bitmaps = random_tree(self.rng, tree_size)
+            bitmaps = breadth_first_tree(self.rng, tree_size)
         if "tindex" not in fields:
             fields["tindex"] = self.add_tree(bitmaps)
         fields.setdefault("opcode", PREFILL)
         return self.job(seq, tsize=tree_size, qpos=qpos, **fields)
-
-    def tree_merge(self, partition_desc):
-        """Merge of a tree partition job, same G and T."""
-        desc = self.merge_job(partition_desc)
-        desc.tokens = partition_desc.tokens
-        rows = partition_desc.kvheads * partition_desc.tokens * partition_desc.group
-        desc.out_addr = self.guarded(rows * partition_desc.head_dim * 2, 512)
-        self.regions[id(desc)] = (desc.out_addr, rows * partition_desc.head_dim * 2)
-        return desc
 
     def quiet_job(self, seq):
         """Length-0 BF16 decode, which reads nothing and writes zeros."""
         return self.submit(self.job(seq, group=8, length=0))
 
 
-def random_tree(rng, size, junk=True):
+def breadth_first_tree(rng, size, junk=True):
     """Bitmaps of a random tree in breadth-first order, with junk above bit size - 1."""
+    parents = [-1]
     parent = 0
-    bitmaps = [1]
     for node in range(1, size):
         if node > 1 and rng.random() < 0.45 and parent + 1 < node:
             parent += 1
-        bitmaps.append(bitmaps[parent] | 1 << node)
-    words = np.array(bitmaps, dtype=np.uint64)
+        parents.append(parent)
+    words = np.array(tree_from_parents(parents), dtype=np.uint64)
     if junk and size < 64:
         words |= rng.integers(0, 1 << 63, size=size, dtype=np.uint64) << np.uint64(size)
     return words
@@ -81,16 +70,11 @@ def expect_code(case, code, positions):
 # PARSE CHECKS
 
 
-def reserved_bit_15():
-    return next(name for name, (lsb, _) in DESC_FIELDS.items() if lsb == P["D_RSVD7B_BIT"])
-
-
 def rejected_descriptors(case):
     """(check, descriptor) of every tree-related rejection, alone and behind an earlier one."""
     short = case.add_sequence(200, 16, FP8, 128, heads=2)
     long = case.add_sequence(1000, 16, FP8, 128, heads=1)
-    bit15 = reserved_bit_15()
-    index = case.add_tree(random_tree(case.rng, 16))
+    index = case.add_tree(breadth_first_tree(case.rng, 16))
     prefill = dict(opcode=PREFILL, group=1, tokens=8, kvheads=2, qpos=184, tsize=16, tindex=index)
     partition = dict(prefill, opcode=PARTITION, qpos=192, part_pages=4, part_count=4)
     table = [
@@ -114,9 +98,9 @@ def rejected_descriptors(case):
         # 16 RESERVED: word 7 bits 7:6 and 15
         ("MAL_RESERVED", short, dict(prefill, rsvd7=1)),
         ("MAL_RESERVED", short, dict(prefill, rsvd7=2)),
-        ("MAL_RESERVED", short, dict(partition, **{bit15: 1})),
-        ("MAL_RESERVED", short, dict(opcode=DECODE, group=4, **{bit15: 1})),
-        ("MAL_ADDR_RANGE", short, dict(prefill, bt_addr=1 << 48, **{bit15: 1})),
+        ("MAL_RESERVED", short, dict(partition, rsvd7b=1)),
+        ("MAL_RESERVED", short, dict(opcode=DECODE, group=4, rsvd7b=1)),
+        ("MAL_ADDR_RANGE", short, dict(prefill, bt_addr=1 << 48, rsvd7b=1)),
 
         # 17 TREE_SIZE
         ("MAL_TREE_SIZE", short, dict(prefill, tsize=65, qpos=136)),
@@ -140,7 +124,7 @@ def rejected_descriptors(case):
         ("MAL_TREE_POSITION", short, dict(prefill, qpos=183, tokens=1)),
         ("MAL_TREE_POSITION", short, dict(partition, qpos=0)),
         ("MAL_POSITION", short, dict(prefill, length=100, tsize=1, qpos=98, tokens=3)),
-        ("MAL_RESERVED", short, dict(prefill, qpos=100, **{bit15: 1})),
+        ("MAL_RESERVED", short, dict(prefill, qpos=100, rsvd7b=1)),
 
         # 21 TREE_WINDOW
         ("MAL_TREE_WINDOW", short, dict(prefill, window=1)),
@@ -151,30 +135,36 @@ def rejected_descriptors(case):
         ("MAL_TREE_RANGE", short, dict(prefill, tindex=128)),
         ("MAL_TREE_RANGE", short, dict(partition, tindex=0xFFFF)),
         ("MAL_TREE_WINDOW", short, dict(prefill, tindex=128, window=64)),
-        ("MAL_ALIGN", short, dict(prefill, tindex=0xFFFF, q_addr=None)),
     ]
-    descs = []
-    for name, seq, fields in table:
-        fields = dict(fields)
-        base = {key: fields.pop(key) for key in ("opcode", "group", "tokens", "kvheads", "qpos",
-                                                  "part_pages", "part_count", "length")
-                if key in fields}
-        if base.get("opcode") == MERGE:
-            desc = Descriptor(opcode=MERGE, hd=1, group=base["group"], tokens=base["tokens"],
-                              kvheads=1, part_count=base["part_count"],
-                              user_tag=int(case.rng.integers(1, 0x10000)),
-                              out_addr=case.alloc(4096), aux_addr=case.alloc(4096, 32))
-        else:
-            desc = case.job(seq, **base)
-        if fields.get("q_addr", 0) is None:
-            fields["q_addr"] = desc.q_addr + 32
-        for key, value in fields.items():
-            setattr(desc, key, value)
-        found = model.parse_check(desc, case.regs)
-        if found != P[name]:
-            raise AssertionError(f"{name} descriptor {fields} gets sub-code {found}")
-        descs.append(desc)
+    descs = [rejected_job(case, name, seq, fields) for name, seq, fields in table]
+
+    # Q_ADDR off its alignment behind TREE_RANGE
+    descs.append(rejected_job(case, "MAL_ALIGN", short, dict(prefill, tindex=0xFFFF),
+                              misalign=True))
     return descs
+
+
+def rejected_job(case, name, seq, fields, misalign=False):
+    """Descriptor with the given fields, which the model must reject with sub-code name."""
+    fields = dict(fields)
+    base = {key: fields.pop(key) for key in ("opcode", "group", "tokens", "kvheads", "qpos",
+                                              "part_pages", "part_count", "length")
+            if key in fields}
+    if base.get("opcode") == MERGE:
+        desc = Descriptor(opcode=MERGE, hd=1, group=base["group"], tokens=base["tokens"],
+                          kvheads=1, part_count=base["part_count"],
+                          user_tag=int(case.rng.integers(1, 0x10000)),
+                          out_addr=case.alloc(4096), aux_addr=case.alloc(4096, 32))
+    else:
+        desc = case.job(seq, **base)
+    if misalign:
+        desc.q_addr += 32
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    found = model.parse_check(desc, case.regs)
+    if found != P[name]:
+        raise AssertionError(f"{name} descriptor {fields} gets sub-code {found}")
+    return desc
 
 
 def scenario_tree_malformed(seed):
@@ -199,14 +189,14 @@ def scenario_tree_parse_edges(seed):
     # partition tree job whose last node is the last key, and its merge at T = 8
     part = case.submit(case.tree_job(seq, 64, 992, opcode=PARTITION, group=1, tokens=8,
                                      part_pages=16, part_count=4))
-    case.submit(case.tree_merge(part))
+    case.submit(case.merge_job(part))
 
     # G = 4, T = 2 from a node inside the tree, window just above the tree, last record
-    last = case.add_tree(random_tree(case.rng, 40), index=127)
+    last = case.add_tree(breadth_first_tree(case.rng, 40), index=127)
     part = case.submit(case.tree_job(seq, 40, 970, opcode=PARTITION, group=4, tokens=2,
                                      kvheads=2, window=65, part_pages=20, part_count=4,
                                      tindex=last))
-    case.submit(case.tree_merge(part))
+    case.submit(case.merge_job(part))
 
     # TREE_SIZE 64, and a tree of the whole sequence
     case.submit(case.tree_job(seq, 64, 936, group=2, tokens=4, kvheads=2))
@@ -279,8 +269,20 @@ def scenario_tree_read_errors(seed):
     return case
 
 
-def bfs_tree(rng, size):
-    return random_tree(rng, size, junk=False)
+def named_keys(case, desc):
+    """Keys that some row's bitmap names, with the bits at or above TREE_SIZE cleared."""
+    prefix = desc.length - desc.tsize
+    addr = case.regs.mask_base + RECORD * desc.tindex + WORD * (desc.qpos - prefix)
+    below = (1 << desc.tsize) - 1
+    return {prefix + m for word in case.mem.read(addr, WORD * desc.tokens).view("<u8")
+            for m in range(desc.tsize) if (int(word) & below) >> m & 1}
+
+
+def unnamed_entry(case, desc, entry):
+    """Fails unless no bitmap of the job names a key of block-table entry entry."""
+    ps = desc.page_size
+    if named_keys(case, desc) & set(range(entry * ps, (entry + 1) * ps)):
+        raise AssertionError(f"a bitmap names a key of the out-of-pool entry {entry}")
 
 
 def scenario_tree_out_of_pool(seed):
@@ -293,13 +295,12 @@ def scenario_tree_out_of_pool(seed):
         case.submit(case.tree_job(seq, 16, 60, group=2, tokens=4))
 
     # LENGTH 4,160 (entries 0 to 259), N = 64, nodes 0 to 7, last entry out of the pool
-    tree = bfs_tree(case.rng, 64)
-    if any(int(word) >> 8 for word in tree[:8]):
-        raise AssertionError("the first eight nodes must name bits 0 to 7 only")
+    tree = breadth_first_tree(case.rng, 64, junk=False)
     pages = case.alloc_pages(260)
     pages[259] = 1024 + 259
     seq = case.add_sequence(4160, 16, FP8, 128, heads=1, pages=pages)
-    case.submit(case.tree_job(seq, 64, 4096, bitmaps=tree, group=1, tokens=8))
+    desc = case.submit(case.tree_job(seq, 64, 4096, bitmaps=tree, group=1, tokens=8))
+    unnamed_entry(case, desc, 259)
     bad = [len(case.descs) - 1]
     good()
 
@@ -307,8 +308,10 @@ def scenario_tree_out_of_pool(seed):
     pages = case.alloc_pages(260)
     pages[258] = 1024 + 3000
     seq = case.add_sequence(4160, 16, FP8, 128, heads=1, pages=pages)
-    case.submit(case.tree_job(seq, 64, 4104, bitmaps=tree, opcode=PARTITION, group=1,
-                              tokens=8, part_pages=4, part_first=64, part_count=1))
+    desc = case.submit(case.tree_job(seq, 64, 4104, bitmaps=tree, opcode=PARTITION,
+                                   group=1, tokens=8, part_pages=4, part_first=64,
+                                   part_count=1))
+    unnamed_entry(case, desc, 258)
     bad.append(len(case.descs) - 1)
     good()
 
@@ -333,7 +336,7 @@ def scenario_tree_reset(seed):
     case.submit(case.tree_job(seq, 64, 1136, group=1, tokens=8, kvheads=2))
     part = case.submit(case.tree_job(seq, 48, 1160, opcode=PARTITION, group=2, tokens=4,
                                      kvheads=2, part_pages=25, part_count=3))
-    case.submit(case.tree_merge(part))
+    case.submit(case.merge_job(part))
     seq = case.add_sequence(900, 32, INT8, 128, heads=1, smode=P["SMODE_TOKEN"])
     case.submit(case.tree_job(seq, 33, 867, group=8, tokens=1, window=200,
                               smode=P["SMODE_TOKEN"]))
