@@ -328,9 +328,14 @@ def scenario_tree_out_of_pool(seed):
 
 
 def scenario_tree_reset(seed):
-    """Reset of the engine in mid tree job, with bitmap, query and K/V reads in flight, then
-    the same jobs again."""
+    """Reset of the engine while the first tree job's bitmap reads are outstanding, then the
+    same jobs again."""
     case = TreeCase(seed)
+
+    # The engine issues nothing in the 4,096-cycle quiet interval after the first reset, so
+    # the first job's bitmap reads go out between that and the reset at 5,500 cycles. The
+    # test list holds every read of record 0 for 3,000 cycles, which places their answers
+    # after the reset and inside the next quiet interval, whatever latencies the seed draws.
     case.reset_wait = 5500
     seq = case.add_sequence(1200, 16, FP8, 128, heads=2)
     case.submit(case.tree_job(seq, 64, 1136, group=1, tokens=8, kvheads=2))
