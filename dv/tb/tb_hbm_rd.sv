@@ -99,6 +99,9 @@ module tb_hbm_rd #(
           if (pending[index].epoch != reset_epoch) begin
             stale_responses++;
             port_stale[PORT]++;
+            if (pending[index].addr <= hold_hi &&
+                pending[index].addr + longint'(pending[index].len + 1) * BEAT_BYTES > hold_lo)
+              held_stale++;
           end
           if (live_edges == 2) first_cycle_responses[PORT]++;
           // an error on the first or last beat alone, its neighbour answered OKAY

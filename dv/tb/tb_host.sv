@@ -124,6 +124,7 @@ module tb_host (
     $display("RESULT v_rready_low=%0d", v_rready_low);
     $display("RESULT stale_responses=%0d", stale_responses);
     $display("RESULT recovery_cycles=%0d", recovery_cycles);
+    if (hold_cycles != 0) $display("RESULT held_stale=%0d", held_stale);
     if (overlap_reads) begin
       $display("RESULT overlap_same_cycle=%0d", overlap_same);
       $display("RESULT overlap_next_cycle=%0d", overlap_next);
@@ -710,6 +711,9 @@ module tb_host (
     end
     if ($test$plusargs("expect_stale") && stale_responses == 0) begin
       fail("no response to a request from before the reset arrived after it");
+    end
+    if ($test$plusargs("expect_stale_held") && held_stale == 0) begin
+      fail("no response to a held read from before the reset arrived after it");
     end
     if (overlap_lag && (overlap_same == 0 || overlap_next == 0)) begin
       fail($sformatf(

@@ -128,6 +128,7 @@ package tb_pkg;
   // of another ID than the beat before.
   localparam int NUM_PORTS = 4;
   longint unsigned port_stale[NUM_PORTS] = '{default: 0};
+  longint unsigned held_stale = 0;  // of those, responses to reads of the held range
   longint unsigned first_cycle_responses[NUM_PORTS] = '{default: 0};
   longint unsigned first_beat_errors[NUM_PORTS] = '{default: 0};
   longint unsigned last_beat_errors[NUM_PORTS] = '{default: 0};
