@@ -114,9 +114,9 @@ These run outside CI. The tools each step uses are listed in
 | accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
 | fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,327 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `shared_beat_errors`) |
-| line and branch coverage from a random initial state, and the 61 cover points | 90 % | 99.4 % lines, 98.7 % branches, 61 points hit | `make coverage` |
+| line and branch coverage from a random initial state, and the 76 cover points | 90 % | 99.4 % lines, 98.7 % branches, 76 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
-| mutants | every row killed or proved, at most 2 waived | 30 rows: 24 killed, 4 proved equivalent (M24 and M31 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| mutants | every row killed or proved, at most 2 waived | 41 rows: 32 killed, 7 proved equivalent (M24, M31, M39, M41 and M42 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
 | seed soak: the 71 tests of `dv/tests/soak.txt` on new seed 201 (before the ports were registered: 47 tests on 5 to 40 new seeds each, 762 runs) | no failure | 71 passed (earlier: no design failure; `reset_mid` needed a stricter case so that a response crosses the reset on every seed) | `make soak SOAK_SEEDS=201` |
 
 Keys per cycle count from the first K or V beat to the last completion's
