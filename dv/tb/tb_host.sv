@@ -705,7 +705,10 @@ module tb_host (
     end
     if (double_reads != 0) begin
       fail($sformatf(
-           "%0d K and V beats read against the job rule, first: %s", double_reads, first_double_read
+           "%0d K and V beats read against the job rule, %0d of them outside a pass span, first: %s",
+           double_reads,
+           span_reads,
+           first_double_read
            ));
     end
     if ($test$plusargs("expect_stale") && stale_responses == 0) begin

@@ -175,32 +175,113 @@ package tb_pkg;
   longint unsigned page_stride = 0;
 
   // PAGES OF THE JOBS IN FLIGHT
-  // Every submitted job lists the page slices it may read, from its descriptor and block
-  // table, and lives until its completion entry is written. Each K or V beat is charged to
-  // the oldest live job that needs its slice and has not read it yet. Job intervals are
+  // Every submitted job lists the beats it may read, from its descriptor and block table,
+  // and lives until its completion entry is written. Each K or V beat is charged to the
+  // oldest live job that may read it and has not used up its reads of it. Job intervals are
   // ordered at both ends, so this fails only when no assignment of the reads to the jobs
-  // exists, that is when some job read a beat twice or a beat no job needs.
+  // exists, that is when some job read a beat twice or a beat no job may read.
   localparam int KV_READ_BEAT = 128;
   localparam longint unsigned V_KEY = 64'h1 << 62;  // marks V slices and beats in the keys
+  localparam longint unsigned ADDR_END = 64'h1 << 48;
 
   class job_pages;
     logic [15:0] index;
     longint unsigned slice_bytes;
-    int unsigned needed[longint unsigned];  // slice base to block-table entries naming it
+    longint unsigned spans[longint unsigned][$];  // slice base to one beat span per entry
     int unsigned reads[longint unsigned];  // beat address to reads charged to the job
   endclass
 
   job_pages live_jobs[$];
   longint unsigned double_reads = 0;
+  longint unsigned span_reads = 0;  // of double_reads, beats outside every span of their job
   string first_double_read = "";
 
   function automatic longint unsigned field(logic [511:0] desc, int word, int lsb, int width);
     return longint'((desc[32*word+:32] >> lsb) & ((64'd1 << width) - 1));
   endfunction
 
-  // Keys the job may read: whole slices of its KV heads in every page that holds a key of
-  // one of its rows. Descriptors that parse must reject get none. A tree job may read
-  // every page from its lower bound to LENGTH - 1, whatever its bitmaps name.
+  function automatic bit ends_high(longint unsigned base, longint unsigned bytes);
+    return base >= ADDR_END || base + bytes > ADDR_END;
+  endfunction
+
+  // PARSE CHECKS
+  // True for a decode, prefill or partition job that parse accepts. Checks 15 and 22 are
+  // left out, because the host keeps neither SCALE_STRIDE nor MASK_BASE, so a job that
+  // only they reject is still listed.
+  function automatic bit kv_job(logic [511:0] desc);
+    longint unsigned opcode = field(desc, 0, 0, 4);
+    longint unsigned dtype = field(desc, 0, 4, 2);
+    longint unsigned scale_mode = field(desc, 0, 6, 2);
+    longint unsigned head_dim = field(desc, 0, 8, 2);
+    longint unsigned page_code = field(desc, 0, 10, 2);
+    longint unsigned group = field(desc, 0, 16, 4);
+    longint unsigned tokens = field(desc, 0, 20, 4);
+    longint unsigned kv_heads = field(desc, 0, 24, 7);
+    longint unsigned length = field(desc, 1, 0, 24);
+    longint unsigned qpos = field(desc, 2, 0, 24);
+    longint unsigned window = field(desc, 3, 0, 24);
+    longint unsigned part_pages = field(desc, 4, 0, 16);
+    longint unsigned part_count = field(desc, 4, 16, 16);
+    longint unsigned part_first = field(desc, 5, 0, 16);
+    longint unsigned kv_first = field(desc, 7, 0, 6);
+    longint unsigned tree_size = field(desc, 7, 8, 7);
+    longint unsigned bt_addr = longint'(desc[256+:64]);
+    longint unsigned q_addr = longint'(desc[320+:64]);
+    longint unsigned out_addr = longint'(desc[384+:64]);
+    longint unsigned aux_addr = longint'(desc[448+:64]);
+    bit tree = (opcode inside {2, 3}) && tree_size != 0;
+    bit one_token = opcode == 1 || (opcode == 3 && !tree);
+    longint unsigned page_size = 64'd16 << page_code;
+    longint unsigned dim = 64'd64 << head_dim;
+    longint unsigned rows = kv_heads * tokens * group;
+    longint unsigned records = (part_first + part_count) * kv_heads * 8;
+    longint unsigned out_bytes = (opcode == 3) ? records * (32 + 4 * dim) : rows * 2 * dim;
+
+    // job type and formats
+    if (!(opcode inside {1, 2, 3})) return 1'b0;
+    if (dtype == 3 || scale_mode == 3 || (dtype == 0) != (scale_mode == 0)) return 1'b0;
+    if (head_dim == 3 || page_code == 3) return 1'b0;
+
+    // rows and positions
+    if (group == 0 || group > 8 || tokens == 0 || tokens > 8 / group) return 1'b0;
+    if (one_token && tokens != 1) return 1'b0;
+    if (kv_heads == 0 || kv_heads > 64 || kv_first + kv_heads > 64) return 1'b0;
+    if (opcode == 2 && length == 0) return 1'b0;
+    if ((opcode == 2 || tree) ? qpos + tokens > length : qpos != 0) return 1'b0;
+
+    // partitions
+    if (opcode == 3 && (part_pages == 0 || part_count == 0 || part_first + part_count > 65536))
+      return 1'b0;
+    if (opcode != 3 && (part_pages != 0 || part_count != 0 || part_first != 0)) return 1'b0;
+
+    // addresses
+    if (bt_addr % 32 != 0 || q_addr % 512 != 0) return 1'b0;
+    if (out_addr % ((opcode == 3) ? 32 : 512) != 0) return 1'b0;
+    if (scale_mode == 1 && aux_addr % 32 != 0) return 1'b0;
+    if (ends_high(bt_addr, 4 * ((length + page_size - 1) / page_size))) return 1'b0;
+    if (ends_high(q_addr, rows * 2 * dim) || ends_high(out_addr, out_bytes)) return 1'b0;
+    if (scale_mode == 1 && ends_high(aux_addr, 512)) return 1'b0;
+    if ((kv_first + kv_heads) * page_size * dim * (dtype == 0 ? 2 : 1) > page_stride) return 1'b0;
+
+    // reserved bits
+    if (field(desc, 0, 13, 3) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
+    if (field(desc, 1, 24, 8) != 0 || field(desc, 3, 24, 8) != 0) return 1'b0;
+    if (!one_token && field(desc, 2, 24, 8) != 0) return 1'b0;
+    if (field(desc, 7, 6, 2) != 0 || field(desc, 7, 15, 1) != 0) return 1'b0;
+
+    // tree jobs
+    if (tree_size > 64 || (opcode == 1 && tree_size != 0)) return 1'b0;
+    if (tree && (tree_size > length || qpos + tree_size < length)) return 1'b0;
+    if (tree && window != 0 && window <= 64) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Beats the job may read. A pass runs from the smallest lo to the largest hi of its rows,
+  // cut to its partition, and of every entry holding one of its keys it reads the K and V
+  // beats of its slice from the one holding its first key there to the one holding its
+  // last. Every pass of a job has the same key range, and the union of a partition job's
+  // partitions is one run of entries, so one range serves all passes. A tree pass runs
+  // from its lower bound to LENGTH - 1, whatever its bitmaps name.
   function automatic void job_submit(logic [15:0] index, logic [511:0] desc);
     job_pages job = new();
     longint unsigned opcode = field(desc, 0, 0, 4);
@@ -220,26 +301,26 @@ package tb_pkg;
     bit tree = (opcode inside {2, 3}) && tree_size != 0;
     longint unsigned bt_addr = longint'(desc[256+:64]);
     longint unsigned page_size;
+    longint unsigned token_bytes;
     longint unsigned first;
     longint unsigned last;
     longint unsigned low;
     longint unsigned high;
+    longint unsigned first_key;
+    longint unsigned last_key;
+    longint unsigned span;
     longint unsigned page;
     longint unsigned base;
     logic [31:0] entry;
 
     job.index = index;
     live_jobs.push_back(job);
-    if (!(opcode inside {1, 2, 3}) || dtype > 2 || head_dim > 2 || page_code > 2 || length == 0)
-      return;
-    if ((opcode == 2 || tree) && (tokens == 0 || qpos + tokens > length)) return;
-    if (tree && (tree_size > 64 || tree_size > length || qpos + tree_size < length)) return;
-    if (tree && window != 0 && window <= 64) return;
-    if (opcode == 1 && tree_size != 0) return;
+    if (!kv_job(desc) || length == 0) return;
     page_size = 64'd16 << page_code;
-    job.slice_bytes = page_size * (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
+    token_bytes = (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
+    job.slice_bytes = page_size * token_bytes;
 
-    // key range of the rows
+    // key range of the passes
     if (tree) begin
       last  = length - 1;
       first = length - tree_size;
@@ -247,10 +328,9 @@ package tb_pkg;
       last  = (opcode == 2) ? qpos + tokens - 1 : length - 1;
       first = (opcode == 2) ? qpos : length - 1;
     end
-    low = (window != 0 && first + 1 > window) ? first + 1 - window : 0;
+    low  = (window != 0 && first + 1 > window) ? first + 1 - window : 0;
     high = last;
     if (opcode == 3) begin
-      if (part_pages == 0 || part_count == 0) return;
       if (low < part_first * part_pages * page_size) low = part_first * part_pages * page_size;
       if (high > (part_first + part_count) * part_pages * page_size - 1) begin
         high = (part_first + part_count) * part_pages * page_size - 1;
@@ -258,17 +338,19 @@ package tb_pkg;
     end
     if (low > high) return;
 
-    // slices of the pages in range
+    // beat spans of the needed entries
     for (longint unsigned e = low / page_size; e <= high / page_size; e++) begin
       entry = mem_read(bt_addr + 4 * e) >> (8 * ((bt_addr + 4 * e) % MEM_BEAT_BYTES));
       page  = longint'(entry);
       if (page >= pool_pages) continue;
+      first_key = (low > e * page_size) ? low - e * page_size : 0;
+      last_key = (high < e * page_size + page_size - 1) ? high - e * page_size : page_size - 1;
+      span = (first_key * token_bytes / KV_READ_BEAT) << 32 |
+          ((last_key + 1) * token_bytes - 1) / KV_READ_BEAT;
       for (longint unsigned h = kv_first; h < kv_first + kv_heads; h++) begin
         base = page * page_stride + h * job.slice_bytes;
-        if (job.needed.exists(kpool_base + base)) job.needed[kpool_base+base]++;
-        else job.needed[kpool_base+base] = 1;
-        if (job.needed.exists(V_KEY | (vpool_base + base))) job.needed[V_KEY|(vpool_base+base)]++;
-        else job.needed[V_KEY|(vpool_base+base)] = 1;
+        job.spans[kpool_base+base].push_back(span);
+        job.spans[V_KEY|(vpool_base+base)].push_back(span);
       end
     end
   endfunction
@@ -288,29 +370,61 @@ package tb_pkg;
     live_jobs.delete();
   endfunction
 
+  function automatic string span_list(longint unsigned slice, longint unsigned spans[$]);
+    string text = "";
+    longint unsigned first;
+    longint unsigned last;
+    foreach (spans[i]) begin
+      first = slice + (spans[i] >> 32) * KV_READ_BEAT;
+      last  = slice + spans[i][31:0] * KV_READ_BEAT;
+      text  = {text, (i == 0) ? "" : ", ", $sformatf("%h to %h", first, last)};
+    end
+    return text;
+  endfunction
+
   // One K or V beat read. Returns an empty string or the reason it may not be read.
   function automatic string charge_read(bit is_v, longint unsigned addr);
     longint unsigned pool = is_v ? vpool_base : kpool_base;
     longint unsigned tag = is_v ? V_KEY : 0;
     longint unsigned offset;
     longint unsigned slice;
+    longint unsigned beat;
+    longint unsigned spans[$];
+    int unsigned allowed;
     string again = "";
+    string outside = "";
     if (addr < pool || page_stride == 0) return "outside the pool";
     offset = addr - pool;
     foreach (live_jobs[i]) begin
       job_pages job = live_jobs[i];
       if (job.slice_bytes == 0) continue;
-      slice = tag | (pool + offset / page_stride * page_stride +
-                     offset % page_stride / job.slice_bytes * job.slice_bytes);
-      if (!job.needed.exists(slice)) continue;
+      slice = pool + offset / page_stride * page_stride +
+          offset % page_stride / job.slice_bytes * job.slice_bytes;
+      if (!job.spans.exists(tag | slice)) continue;
+      spans = job.spans[tag|slice];
+      beat = (addr - slice) / KV_READ_BEAT;
+      allowed = 0;
+      foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) allowed++;
+      if (allowed == 0) begin
+        if (outside == "") begin
+          outside = $sformatf("outside the spans of job %0d, beats ", job.index);
+          outside = {outside, span_list(slice, spans)};
+        end
+        continue;
+      end
       if (!job.reads.exists(tag | addr)) job.reads[tag|addr] = 0;
-      if (job.reads[tag|addr] < job.needed[slice]) begin
+      if (job.reads[tag|addr] < allowed) begin
         job.reads[tag|addr]++;
         return "";
       end
       if (again == "") again = $sformatf("read again by job %0d", job.index);
     end
-    return (again != "") ? again : "read with no job in flight needing its page";
+    if (again != "") return again;
+    if (outside != "") begin
+      span_reads++;
+      return outside;
+    end
+    return "read with no job in flight needing its page";
   endfunction
 
 endpackage
