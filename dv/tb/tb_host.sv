@@ -332,6 +332,9 @@ module tb_host (
       REG_VPOOL_BASE_HI: vpool_base[47:32] = value[15:0];
       REG_POOL_PAGES: pool_pages = value;
       REG_PAGE_STRIDE: page_stride = value & 32'hFFFF_F000;
+      REG_SCALE_STRIDE: scale_stride = value & 32'hFFFF_FF00;
+      REG_MASK_BASE_LO: mask_base[31:0] = value & 32'hFFFF_F000;
+      REG_MASK_BASE_HI: mask_base[47:32] = value[15:0];
       default: ;
     endcase
   endtask
@@ -350,17 +353,19 @@ module tb_host (
     release_cycle = cycle;
     @(posedge clk);
 
-    dring_head  = '0;
-    prod_seen   = '0;
-    cmpl_index  = '0;
-    dring_base  = 0;
-    dring_log2  = 0;
-    cring_base  = 0;
-    cring_log2  = 0;
-    kpool_base  = 0;
-    vpool_base  = 0;
-    pool_pages  = 0;
+    dring_head = '0;
+    prod_seen = '0;
+    cmpl_index = '0;
+    dring_base = 0;
+    dring_log2 = 0;
+    cring_base = 0;
+    cring_log2 = 0;
+    kpool_base = 0;
+    vpool_base = 0;
+    pool_pages = 0;
     page_stride = 0;
+    scale_stride = 0;
+    mask_base = '0;
     jobs_reset();
   endtask
 
@@ -781,8 +786,12 @@ module tb_host (
         if ($sscanf(line, "%s %h %h", word, offset, value) != 3) fail({"bad line: ", line});
         reg_write(offset[11:0], value);
         if (last_write_resp != AXI_RESP_SLVERR) begin
-          fail($sformatf("register %h: write of %h answered %0d, expected SLVERR", offset, value,
-                         last_write_resp));
+          fail($sformatf(
+               "register %h: write of %h answered %0d, expected SLVERR",
+               offset,
+               value,
+               last_write_resp
+               ));
         end
       end
       "expect_reg": begin

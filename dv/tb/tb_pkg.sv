@@ -174,6 +174,8 @@ package tb_pkg;
   longint unsigned vpool_base = 0;
   longint unsigned pool_pages = 0;
   longint unsigned page_stride = 0;
+  longint unsigned scale_stride = 0;
+  logic [47:0] mask_base = '0;
 
   // PAGES OF THE JOBS IN FLIGHT
   // Every submitted job lists the beats it may read, from its descriptor and block table,
@@ -263,6 +265,7 @@ package tb_pkg;
     if (ends_high(q_addr, rows * 2 * dim) || ends_high(out_addr, out_bytes)) return 1'b0;
     if (scale_mode == 1 && ends_high(aux_addr, 512)) return 1'b0;
     if ((kv_first + kv_heads) * page_size * dim * (dtype == 0 ? 2 : 1) > page_stride) return 1'b0;
+    if (scale_mode == 2 && (kv_first + kv_heads) * page_size * 4 > scale_stride) return 1'b0;
 
     // reserved bits
     if (field(desc, 0, 13, 3) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
@@ -274,6 +277,8 @@ package tb_pkg;
     if (tree_size > 64 || (opcode == 1 && tree_size != 0)) return 1'b0;
     if (tree && (tree_size > length || qpos + tree_size < length)) return 1'b0;
     if (tree && window != 0 && window <= 64) return 1'b0;
+    if (tree && longint'(mask_base) + 512 * (field(desc, 7, 16, 16) + 1) > 64'h1_0000_0000_0000)
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -343,7 +348,9 @@ package tb_pkg;
     for (longint unsigned e = low / page_size; e <= high / page_size; e++) begin
       entry = mem_read(bt_addr + 4 * e) >> (8 * ((bt_addr + 4 * e) % MEM_BEAT_BYTES));
       page  = longint'(entry);
-      if (page >= pool_pages) continue;
+
+      // no page at or after an out-of-pool entry is read
+      if (page >= pool_pages) break;
       first_key = (low > e * page_size) ? low - e * page_size : 0;
       last_key = (high < e * page_size + page_size - 1) ? high - e * page_size : page_size - 1;
       span = (first_key * token_bytes / KV_READ_BEAT) << 32 |

@@ -242,11 +242,6 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 - The register port's READY outputs are registers, so each is high at most
   every other cycle, and an access presented in the first cycle after reset
   waits one cycle.
-- The testbench's read-once check allows a job every beat of its KV heads'
-  slices in the pages it needs, once per block-table entry that names the
-  page. It does not check that a pass reads only the beats from its first key
-  in a page to its last, so an extra K or V beat at either end of that span is
-  caught only where a test places a fault on it, as `shared_beat_errors` does.
 - The bound check that no key of a tree pass enters before the pass's
   bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
   query or bitmap read failed, because their keys may reach the gate before
