@@ -117,7 +117,7 @@ These run outside CI. The tools each step uses are listed in
 | line and branch coverage from a random initial state, and the 76 cover points | 90 % | 99.4 % lines, 98.7 % branches, 76 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 41 rows: 32 killed, 7 proved equivalent (M24, M31, M39, M41 and M42 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 71 tests of `dv/tests/soak.txt` on new seed 201 (before the ports were registered: 47 tests on 5 to 40 new seeds each, 762 runs) | no failure | 71 passed (earlier: no design failure; `reset_mid` needed a stricter case so that a response crosses the reset on every seed) | `make soak SOAK_SEEDS=201` |
+| seed soak: the 86 tests of `dv/tests/soak.txt` on new seed 202, on the RTL of this release before the last testbench and generator changes (release 1.0: 71 tests on seed 201; before the ports were registered: 47 tests on 5 to 40 new seeds each, 762 runs) | no failure | 85 passed, and `kvf_latency_drop` missed its own stimulus goal (known issues) | `make soak SOAK_SEEDS=202` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -221,7 +221,10 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   is reported, and no order, code or result changes.
 - In `kvf_latency_drop` only V beats return into slots whose earlier beat is
   still unread, never K beats. The START-wait assertion of the entry gate is
-  rarely stressed in simulation. Its formal proof holds.
+  rarely stressed in simulation. Its formal proof holds. On soak seed 202 no
+  beat at all returned into an unread slot while the latency was short, so the
+  test failed its own stimulus check (`make soak SOAK_SEEDS=202`). Its listed
+  seeds reach the case, but the stimulus does not on every seed.
 - In the gate-level runs, 2,904 register bits that synthesis turned into
   constants start known rather than at X.
 - Coverage runs a subset of the test list. The whole list was last measured
