@@ -207,65 +207,98 @@ package tb_pkg;
     return base >= ADDR_END || base + bytes > ADDR_END;
   endfunction
 
+  // DESCRIPTOR FIELDS
+  typedef struct {
+    longint unsigned opcode;
+    longint unsigned dtype;
+    longint unsigned scale_mode;
+    longint unsigned head_dim;
+    longint unsigned page_code;
+    longint unsigned group;
+    longint unsigned tokens;
+    longint unsigned kv_heads;
+    longint unsigned length;
+    longint unsigned qpos;
+    longint unsigned window;
+    longint unsigned part_pages;
+    longint unsigned part_count;
+    longint unsigned part_first;
+    longint unsigned kv_first;
+    longint unsigned tree_size;
+    longint unsigned tree_index;
+    longint unsigned bt_addr;
+    longint unsigned q_addr;
+    longint unsigned out_addr;
+    longint unsigned aux_addr;
+    bit tree;
+    longint unsigned page_size;
+  } job_desc;
+
+  function automatic job_desc decode(logic [511:0] desc);
+    job_desc d;
+    d.opcode = field(desc, 0, 0, 4);
+    d.dtype = field(desc, 0, 4, 2);
+    d.scale_mode = field(desc, 0, 6, 2);
+    d.head_dim = field(desc, 0, 8, 2);
+    d.page_code = field(desc, 0, 10, 2);
+    d.group = field(desc, 0, 16, 4);
+    d.tokens = field(desc, 0, 20, 4);
+    d.kv_heads = field(desc, 0, 24, 7);
+    d.length = field(desc, 1, 0, 24);
+    d.qpos = field(desc, 2, 0, 24);
+    d.window = field(desc, 3, 0, 24);
+    d.part_pages = field(desc, 4, 0, 16);
+    d.part_count = field(desc, 4, 16, 16);
+    d.part_first = field(desc, 5, 0, 16);
+    d.kv_first = field(desc, 7, 0, 6);
+    d.tree_size = field(desc, 7, 8, 7);
+    d.tree_index = field(desc, 7, 16, 16);
+    d.bt_addr = longint'(desc[256+:64]);
+    d.q_addr = longint'(desc[320+:64]);
+    d.out_addr = longint'(desc[384+:64]);
+    d.aux_addr = longint'(desc[448+:64]);
+    d.tree = (d.opcode inside {2, 3}) && d.tree_size != 0;
+    d.page_size = 64'd16 << d.page_code;
+    return d;
+  endfunction
+
   // PARSE CHECKS
-  // True for a decode, prefill or partition job that parse accepts. Checks 15 and 22 are
-  // left out, because the host keeps neither SCALE_STRIDE nor MASK_BASE, so a job that
-  // only they reject is still listed.
-  function automatic bit kv_job(logic [511:0] desc);
-    longint unsigned opcode = field(desc, 0, 0, 4);
-    longint unsigned dtype = field(desc, 0, 4, 2);
-    longint unsigned scale_mode = field(desc, 0, 6, 2);
-    longint unsigned head_dim = field(desc, 0, 8, 2);
-    longint unsigned page_code = field(desc, 0, 10, 2);
-    longint unsigned group = field(desc, 0, 16, 4);
-    longint unsigned tokens = field(desc, 0, 20, 4);
-    longint unsigned kv_heads = field(desc, 0, 24, 7);
-    longint unsigned length = field(desc, 1, 0, 24);
-    longint unsigned qpos = field(desc, 2, 0, 24);
-    longint unsigned window = field(desc, 3, 0, 24);
-    longint unsigned part_pages = field(desc, 4, 0, 16);
-    longint unsigned part_count = field(desc, 4, 16, 16);
-    longint unsigned part_first = field(desc, 5, 0, 16);
-    longint unsigned kv_first = field(desc, 7, 0, 6);
-    longint unsigned tree_size = field(desc, 7, 8, 7);
-    longint unsigned bt_addr = longint'(desc[256+:64]);
-    longint unsigned q_addr = longint'(desc[320+:64]);
-    longint unsigned out_addr = longint'(desc[384+:64]);
-    longint unsigned aux_addr = longint'(desc[448+:64]);
-    bit tree = (opcode inside {2, 3}) && tree_size != 0;
-    bit one_token = opcode == 1 || (opcode == 3 && !tree);
-    longint unsigned page_size = 64'd16 << page_code;
-    longint unsigned dim = 64'd64 << head_dim;
-    longint unsigned rows = kv_heads * tokens * group;
-    longint unsigned records = (part_first + part_count) * kv_heads * 8;
-    longint unsigned out_bytes = (opcode == 3) ? records * (32 + 4 * dim) : rows * 2 * dim;
+  // True for a decode, prefill or partition job that parse accepts.
+  function automatic bit kv_job(job_desc d, logic [511:0] desc);
+    bit one_token = d.opcode == 1 || (d.opcode == 3 && !d.tree);
+    longint unsigned dim = 64'd64 << d.head_dim;
+    longint unsigned rows = d.kv_heads * d.tokens * d.group;
+    longint unsigned records = (d.part_first + d.part_count) * d.kv_heads * 8;
+    longint unsigned out_bytes = (d.opcode == 3) ? records * (32 + 4 * dim) : rows * 2 * dim;
 
     // job type and formats
-    if (!(opcode inside {1, 2, 3})) return 1'b0;
-    if (dtype == 3 || scale_mode == 3 || (dtype == 0) != (scale_mode == 0)) return 1'b0;
-    if (head_dim == 3 || page_code == 3) return 1'b0;
+    if (!(d.opcode inside {1, 2, 3})) return 1'b0;
+    if (d.dtype == 3 || d.scale_mode == 3 || (d.dtype == 0) != (d.scale_mode == 0)) return 1'b0;
+    if (d.head_dim == 3 || d.page_code == 3) return 1'b0;
 
     // rows and positions
-    if (group == 0 || group > 8 || tokens == 0 || tokens > 8 / group) return 1'b0;
-    if (one_token && tokens != 1) return 1'b0;
-    if (kv_heads == 0 || kv_heads > 64 || kv_first + kv_heads > 64) return 1'b0;
-    if (opcode == 2 && length == 0) return 1'b0;
-    if ((opcode == 2 || tree) ? qpos + tokens > length : qpos != 0) return 1'b0;
+    if (d.group == 0 || d.group > 8 || d.tokens == 0 || d.tokens > 8 / d.group) return 1'b0;
+    if (one_token && d.tokens != 1) return 1'b0;
+    if (d.kv_heads == 0 || d.kv_heads > 64 || d.kv_first + d.kv_heads > 64) return 1'b0;
+    if (d.opcode == 2 && d.length == 0) return 1'b0;
+    if ((d.opcode == 2 || d.tree) ? d.qpos + d.tokens > d.length : d.qpos != 0) return 1'b0;
 
     // partitions
-    if (opcode == 3 && (part_pages == 0 || part_count == 0 || part_first + part_count > 65536))
+    if (d.opcode == 3 && (d.part_pages == 0 || d.part_count == 0 || d.part_first + d.part_count > 65536))
       return 1'b0;
-    if (opcode != 3 && (part_pages != 0 || part_count != 0 || part_first != 0)) return 1'b0;
+    if (d.opcode != 3 && (d.part_pages != 0 || d.part_count != 0 || d.part_first != 0)) return 1'b0;
 
     // addresses
-    if (bt_addr % 32 != 0 || q_addr % 512 != 0) return 1'b0;
-    if (out_addr % ((opcode == 3) ? 32 : 512) != 0) return 1'b0;
-    if (scale_mode == 1 && aux_addr % 32 != 0) return 1'b0;
-    if (ends_high(bt_addr, 4 * ((length + page_size - 1) / page_size))) return 1'b0;
-    if (ends_high(q_addr, rows * 2 * dim) || ends_high(out_addr, out_bytes)) return 1'b0;
-    if (scale_mode == 1 && ends_high(aux_addr, 512)) return 1'b0;
-    if ((kv_first + kv_heads) * page_size * dim * (dtype == 0 ? 2 : 1) > page_stride) return 1'b0;
-    if (scale_mode == 2 && (kv_first + kv_heads) * page_size * 4 > scale_stride) return 1'b0;
+    if (d.bt_addr % 32 != 0 || d.q_addr % 512 != 0) return 1'b0;
+    if (d.out_addr % ((d.opcode == 3) ? 32 : 512) != 0) return 1'b0;
+    if (d.scale_mode == 1 && d.aux_addr % 32 != 0) return 1'b0;
+    if (ends_high(d.bt_addr, 4 * ((d.length + d.page_size - 1) / d.page_size))) return 1'b0;
+    if (ends_high(d.q_addr, rows * 2 * dim) || ends_high(d.out_addr, out_bytes)) return 1'b0;
+    if (d.scale_mode == 1 && ends_high(d.aux_addr, 512)) return 1'b0;
+    if ((d.kv_first + d.kv_heads) * d.page_size * dim * (d.dtype == 0 ? 2 : 1) > page_stride)
+      return 1'b0;
+    if (d.scale_mode == 2 && (d.kv_first + d.kv_heads) * d.page_size * 4 > scale_stride)
+      return 1'b0;
 
     // reserved bits
     if (field(desc, 0, 13, 3) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
@@ -274,10 +307,10 @@ package tb_pkg;
     if (field(desc, 7, 6, 2) != 0 || field(desc, 7, 15, 1) != 0) return 1'b0;
 
     // tree jobs
-    if (tree_size > 64 || (opcode == 1 && tree_size != 0)) return 1'b0;
-    if (tree && (tree_size > length || qpos + tree_size < length)) return 1'b0;
-    if (tree && window != 0 && window <= 64) return 1'b0;
-    if (tree && longint'(mask_base) + 512 * (field(desc, 7, 16, 16) + 1) > 64'h1_0000_0000_0000)
+    if (d.tree_size > 64 || (d.opcode == 1 && d.tree_size != 0)) return 1'b0;
+    if (d.tree && (d.tree_size > d.length || d.qpos + d.tree_size < d.length)) return 1'b0;
+    if (d.tree && d.window != 0 && d.window <= 64) return 1'b0;
+    if (d.tree && longint'(mask_base) + 512 * (d.tree_index + 1) > 64'h1_0000_0000_0000)
       return 1'b0;
     return 1'b1;
   endfunction
@@ -290,23 +323,7 @@ package tb_pkg;
   // from its lower bound to LENGTH - 1, whatever its bitmaps name.
   function automatic void job_submit(logic [15:0] index, logic [511:0] desc);
     job_pages job = new();
-    longint unsigned opcode = field(desc, 0, 0, 4);
-    longint unsigned dtype = field(desc, 0, 4, 2);
-    longint unsigned head_dim = field(desc, 0, 8, 2);
-    longint unsigned page_code = field(desc, 0, 10, 2);
-    longint unsigned tokens = field(desc, 0, 20, 4);
-    longint unsigned kv_heads = field(desc, 0, 24, 7);
-    longint unsigned length = field(desc, 1, 0, 24);
-    longint unsigned qpos = field(desc, 2, 0, 24);
-    longint unsigned window = field(desc, 3, 0, 24);
-    longint unsigned part_pages = field(desc, 4, 0, 16);
-    longint unsigned part_count = field(desc, 4, 16, 16);
-    longint unsigned part_first = field(desc, 5, 0, 16);
-    longint unsigned kv_first = field(desc, 7, 0, 6);
-    longint unsigned tree_size = field(desc, 7, 8, 7);
-    bit tree = (opcode inside {2, 3}) && tree_size != 0;
-    longint unsigned bt_addr = longint'(desc[256+:64]);
-    longint unsigned page_size;
+    job_desc d = decode(desc);
     longint unsigned token_bytes;
     longint unsigned first;
     longint unsigned last;
@@ -321,41 +338,41 @@ package tb_pkg;
 
     job.index = index;
     live_jobs.push_back(job);
-    if (!kv_job(desc) || length == 0) return;
-    page_size = 64'd16 << page_code;
-    token_bytes = (64'd64 << head_dim) * (dtype == 0 ? 2 : 1);
-    job.slice_bytes = page_size * token_bytes;
+    if (!kv_job(d, desc) || d.length == 0) return;
+    token_bytes = (64'd64 << d.head_dim) * (d.dtype == 0 ? 2 : 1);
+    job.slice_bytes = d.page_size * token_bytes;
 
     // key range of the passes
-    if (tree) begin
-      last  = length - 1;
-      first = length - tree_size;
+    if (d.tree) begin
+      last  = d.length - 1;
+      first = d.length - d.tree_size;
     end else begin
-      last  = (opcode == 2) ? qpos + tokens - 1 : length - 1;
-      first = (opcode == 2) ? qpos : length - 1;
+      last  = (d.opcode == 2) ? d.qpos + d.tokens - 1 : d.length - 1;
+      first = (d.opcode == 2) ? d.qpos : d.length - 1;
     end
-    low  = (window != 0 && first + 1 > window) ? first + 1 - window : 0;
+    low  = (d.window != 0 && first + 1 > d.window) ? first + 1 - d.window : 0;
     high = last;
-    if (opcode == 3) begin
-      if (low < part_first * part_pages * page_size) low = part_first * part_pages * page_size;
-      if (high > (part_first + part_count) * part_pages * page_size - 1) begin
-        high = (part_first + part_count) * part_pages * page_size - 1;
+    if (d.opcode == 3) begin
+      if (low < d.part_first * d.part_pages * d.page_size)
+        low = d.part_first * d.part_pages * d.page_size;
+      if (high > (d.part_first + d.part_count) * d.part_pages * d.page_size - 1) begin
+        high = (d.part_first + d.part_count) * d.part_pages * d.page_size - 1;
       end
     end
     if (low > high) return;
 
     // beat spans of the needed entries
-    for (longint unsigned e = low / page_size; e <= high / page_size; e++) begin
-      entry = mem_read(bt_addr + 4 * e) >> (8 * ((bt_addr + 4 * e) % MEM_BEAT_BYTES));
+    for (longint unsigned e = low / d.page_size; e <= high / d.page_size; e++) begin
+      entry = mem_read(d.bt_addr + 4 * e) >> (8 * ((d.bt_addr + 4 * e) % MEM_BEAT_BYTES));
       page  = longint'(entry);
 
       // no page at or after an out-of-pool entry is read
       if (page >= pool_pages) break;
-      first_key = (low > e * page_size) ? low - e * page_size : 0;
-      last_key = (high < e * page_size + page_size - 1) ? high - e * page_size : page_size - 1;
+      first_key = (low > e * d.page_size) ? low - e * d.page_size : 0;
+      last_key = (high < e * d.page_size + d.page_size - 1) ? high - e * d.page_size : d.page_size - 1;
       span = (first_key * token_bytes / KV_READ_BEAT) << 32 |
           ((last_key + 1) * token_bytes - 1) / KV_READ_BEAT;
-      for (longint unsigned h = kv_first; h < kv_first + kv_heads; h++) begin
+      for (longint unsigned h = d.kv_first; h < d.kv_first + d.kv_heads; h++) begin
         base = page * page_stride + h * job.slice_bytes;
         job.spans[kpool_base+base].push_back(span);
         job.spans[V_KEY|(vpool_base+base)].push_back(span);
