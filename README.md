@@ -180,12 +180,11 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   floor of 0.45, `perf_tok_d256` at 0.452, `perf_tree_d256` at 0.454 and
   `perf_tree_bf16` at 0.459. The one-key-per-cycle streams sit between
   91.1 % and 92.1 % of one key per cycle against floors of 90 %, and seeds
-  differ by about half a percent. Registering the K and V R
-  channels cost about 0.3 % on the d = 256 streams. In the stream runs the
-  port moves one beat per cycle, and the memory model, which serves due
-  bursts in random order, delays some bursts past 500 cycles. About 1.7 %
-  more is lost at each pass end, where the gate waits for the output array
-  to be released.
+  differ by about half a percent. Registering the K and V R channels cost
+  about 0.3 % on the d = 256 streams. In the stream runs the port moves one
+  beat per cycle, and the memory model, which serves due bursts in random
+  order, delays some bursts past 500 cycles. About 1.7 % more is lost at each
+  pass end, where the gate waits for the output array to be released.
 - A lone single-KV-head decode lands at 0.78 keys per cycle and is reported,
   not held to the 0.90 floor. Its tail holds two write-response latencies
   (outputs, then the completion entry). At the memory model's mean latency
@@ -249,6 +248,11 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   bitmaps are written (`hh_deq_chk`) skips jobs that are aborted or whose
   query or bitmap read failed, because their keys may reach the gate before
   the abort does.
+- Two bound assertions of the tree path take their expected values from the
+  design. `a_attend_rule` (`hh_score_chk`) uses each row's stored lower bound
+  and bitmap, and `a_fault_code` (`hh_deq_chk`) the unit's own flag for a
+  bitmap burst. They check the attend step and the code path, and the values
+  themselves are checked only by the bit-exact comparison with the model.
 - Mutant M33 (merge jobs given QPOS all ones at parse) is caught by the bound
   assertion `a_merge_job_qpos`, which checks a field of the job record that
   no output shows. Whether an output of `tree_parse_edges` changes with it was
