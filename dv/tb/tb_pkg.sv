@@ -192,6 +192,15 @@ package tb_pkg;
     longint unsigned slice_bytes;
     longint unsigned spans[longint unsigned][$];  // slice base to one beat span per entry
     int unsigned reads[longint unsigned];  // beat address to reads charged to the job
+
+    // The queue is copied out and back, because Verilator cannot push onto a queue inside
+    // an associative array that is a class member.
+    function void add_span(longint unsigned slice, longint unsigned span);
+      longint unsigned list[$];
+      if (spans.exists(slice)) list = spans[slice];
+      list.push_back(span);
+      spans[slice] = list;
+    endfunction
   endclass
 
   job_pages live_jobs[$];
@@ -374,8 +383,8 @@ package tb_pkg;
           ((last_key + 1) * token_bytes - 1) / KV_READ_BEAT;
       for (longint unsigned h = d.kv_first; h < d.kv_first + d.kv_heads; h++) begin
         base = page * page_stride + h * job.slice_bytes;
-        job.spans[kpool_base+base].push_back(span);
-        job.spans[V_KEY|(vpool_base+base)].push_back(span);
+        job.add_span(kpool_base + base, span);
+        job.add_span(V_KEY | (vpool_base + base), span);
       end
     end
   endfunction
