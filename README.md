@@ -226,6 +226,8 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   seeds reach the case, but the stimulus does not on every seed.
 - In the gate-level runs, 2,904 register bits that synthesis turned into
   constants start known rather than at X.
+- CI takes 34.5 minutes on eight cores against its aim of half an hour, and
+  its time on two cores is estimated, not measured (CI below).
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
 - `kv_stall_errors` holds RREADY low for long stretches after a read error,
@@ -296,18 +298,19 @@ order, and `make soak` runs the seeded tests on new seeds. Each simulation
 builds and runs on one thread, because the runner fills the cores with runs.
 
 In a clean clone with an empty HOME on an otherwise quiet eight-core machine,
-the final tree's `.ci/run` passed in 17.5 minutes of wall time and 77
-minutes of CPU time.
+the final tree's `.ci/run` passed in 34.5 minutes of wall time (`make ci`
+alone, after the installs) and 175 minutes of CPU time.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.4 minutes | 1.4 minutes |
-| `make test` (89 runs) | 6.1 minutes | 35.2 minutes |
-| `make accuracy` | 1.7 minutes | 7.6 minutes |
-| `make coverage` (Verilator build and 27 runs) | 3.7 minutes | 17.6 minutes |
-| `make formal` | 1.0 minute | 2.9 minutes |
-| `make mutants` | 3.4 minutes | 12.3 minutes |
+| `make lint`, `make elab`, `make test-model` | 1.9 minutes | 2.0 minutes |
+| `make test` (108 runs) | 12.5 minutes | 80.5 minutes |
+| `make accuracy` | 3.3 minutes | 13.9 minutes |
+| `make coverage` (Verilator build and 37 runs) | 7.4 minutes | 37.1 minutes |
+| `make formal` | 1.3 minutes | 4.5 minutes |
+| `make mutants` | 8.1 minutes | 37.1 minutes |
 
-A machine with two cores should take about 40 minutes, half the CPU time,
-but that was not measured. The coverage build compiles its evaluation code
-at -O1, because its runs took seven times as long at -O0.
+This misses the aim of half an hour. A machine with two cores should take
+about 90 minutes, half the CPU time, inside CI's limit of 120 minutes, but
+that was not measured. The coverage build compiles its evaluation code at
+-O1, because its runs took seven times as long at -O0.
