@@ -200,6 +200,11 @@ def context_case(cache, length, d, seed, spread=None, keys=None, values=None, qu
         case.mem.write(whole.q_addr, fp.encode_elements(queries, BF16))
     split = case.job(seq, opcode=P["JOB_PARTITION"], group=group, smode=smode, smscale=1.0,
                      part_pages=-(-pages // splits), part_count=splits)
+    return run_whole_and_split(case, whole, split, spread)
+
+
+def run_whole_and_split(case, whole, split, spread):
+    """Runs a partition job whole and split over the same queries, each with its merge."""
     split.q_addr = whole.q_addr
     split.aux_addr = whole.aux_addr
     if spread is not None:
@@ -247,15 +252,7 @@ def tree_case(cache, d, group, spread, seed, prefix=4096, nodes=64, splits=4):
                   smode=smode, smscale=1.0, tsize=nodes, tindex=1)
     whole = case.job(seq, part_pages=pages, part_count=1, **fields)
     split = case.job(seq, part_pages=-(-pages // splits), part_count=splits, **fields)
-    split.q_addr = whole.q_addr
-    split.aux_addr = whole.aux_addr
-    scale = int(fp.f32_bits(score_scale(case, whole, spread)))
-    whole.smscale = split.smscale = scale
-    for desc in (whole, split):
-        case.submit(desc)
-        case.submit(case.merge_job(desc))
-    case.run()
-    return case
+    return run_whole_and_split(case, whole, split, spread)
 
 
 # ERRORS
