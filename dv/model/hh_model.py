@@ -455,8 +455,9 @@ def _pass_keys(desc, regs, mem, job_pass, result):
         entry_addr = desc.bt_addr + 4 * index
 
         # An entry that shares its beat with a needed one is read with it.
-        if beat_span(entry_addr, entry_addr + 3) != table_beat:
-            table_beat = beat_span(entry_addr, entry_addr + 3)
+        entry_beat = beat_span(entry_addr, entry_addr + 3)
+        if entry_beat != table_beat:
+            table_beat = entry_beat
             result.reads.append((P["ERR_BT_READ"], *table_beat))
         page = int(mem.read_u32(entry_addr)[0])
         if page >= regs.pool_pages:

@@ -38,6 +38,7 @@ module tb_hbm_rd #(
     longint unsigned due;
     longint unsigned serial;
     int unsigned epoch;
+    bit held;  // touches the held range
   } burst_t;
 
   burst_t pending[$];
@@ -99,9 +100,7 @@ module tb_hbm_rd #(
           if (pending[index].epoch != reset_epoch) begin
             stale_responses++;
             port_stale[PORT]++;
-            if (pending[index].addr <= hold_hi &&
-                pending[index].addr + longint'(pending[index].len + 1) * BEAT_BYTES > hold_lo)
-              held_stale++;
+            if (pending[index].held) held_stale++;
           end
           if (live_edges == 2) first_cycle_responses[PORT]++;
           // an error on the first or last beat alone, its neighbour answered OKAY
@@ -146,10 +145,9 @@ module tb_hbm_rd #(
         burst.len  = int'(arlen);
         burst.beat = 0;
         burst.due  = cycle + read_latency(PORT);
-        if (burst.addr <= hold_hi && burst.addr + longint'(burst.len + 1) * BEAT_BYTES > hold_lo)
-        begin
-          burst.due = cycle + hold_cycles;
-        end
+        burst.held = burst.addr <= hold_hi &&
+            burst.addr + longint'(burst.len + 1) * BEAT_BYTES > hold_lo;
+        if (burst.held) burst.due = cycle + hold_cycles;
         burst.serial = next_serial++;
         burst.epoch  = reset_epoch;
         pending.push_back(burst);

@@ -319,8 +319,7 @@ package tb_pkg;
     if (d.tree_size > 64 || (d.opcode == 1 && d.tree_size != 0)) return 1'b0;
     if (d.tree && (d.tree_size > d.length || d.qpos + d.tree_size < d.length)) return 1'b0;
     if (d.tree && d.window != 0 && d.window <= 64) return 1'b0;
-    if (d.tree && longint'(mask_base) + 512 * (d.tree_index + 1) > 64'h1_0000_0000_0000)
-      return 1'b0;
+    if (d.tree && longint'(mask_base) + 512 * (d.tree_index + 1) > ADDR_END) return 1'b0;
     return 1'b1;
   endfunction
 
