@@ -204,10 +204,34 @@ module tb;
   bit early_release = 1'b0;
   int resets_done = 0;
   bit debug = 1'b0;
-  int drop_phase = 0;  // latency_drop: slow, fast, slow again
-  int spans_at_drop = 0;
-  int parked_fast[2] = '{0, 0};
-  int max_used = 0;
+
+  // LATENCY DROP SETTINGS
+  localparam int SLOW_MIN = 200;
+  localparam int SLOW_MAX = 400;
+  localparam int DROP_FIRST_KEY = 4096;
+  localparam int DROP_PERIOD = 1024;
+  localparam int DROP_KEYS = 512;
+  localparam int DROP_COUNT = 4;
+
+  int drops = 0;  // fast windows begun
+  int parked_seen[2] = '{0, 0};  // the ports' own count of beats held, for comparison
+
+  localparam int ROB_BEATS = 512;
+  localparam int REUSE_MARGIN = 12;
+  localparam int REUSE_GOAL = 24;  // K and V beats each
+
+  typedef struct {
+    int port;
+    int key;
+    longint unsigned taken;
+  } reuse_t;
+
+  bit count_reuse = 1'b0;
+  int beat_serial[longint unsigned];  // by offset in the pool
+  int beat_last_key[$];
+  longint unsigned key_left[$];  // cycle each key's last K chunk left
+  reuse_t reuse_open[$];
+  int reused_unread[2] = '{0, 0};
 
   // JOBS, PASSES AND PAGES
   typedef struct {
@@ -649,6 +673,8 @@ module tb;
   task automatic kv_beat_taken(int port);
     int i = kv_current[port];
     longint unsigned base = port ? VPOOL_BASE : KPOOL_BASE;
+    if (count_reuse)
+      note_reuse(port, kv_pending[port][i].addr + kv_pending[port][i].sent * 128 - base);
     kv_pending[port][i].sent++;
     if (!beat_seen) begin
       beat_seen = 1'b1;
@@ -890,6 +916,7 @@ module tb;
               ve.scale = expect_scale(VSCALE_BASE, p, e.page, e.token);
               v_expected.push_back(ve);
             end
+            if (count_reuse) key_left.push_back(cycle);
             chunk_next = 0;
             exp_next++;
             keys_out++;
@@ -1144,8 +1171,8 @@ module tb;
         build_errors();
       end
       "latency_drop": begin
-        lat_min = 200;
-        lat_max = 400;
+        lat_min = SLOW_MIN;
+        lat_max = SLOW_MAX;
         gap_pct = 5;
         arready_pct = 100;
         stall_pct = 0;
@@ -1220,12 +1247,12 @@ module tb;
       fail("the write queue never filled");
     end
     if (test_name == "latency_drop") begin
-      $display(
-          "beats held for an unread slot while fast: %0d/%0d (K/V), %0d slots reserved at most",
-          parked_fast[0], parked_fast[1], max_used);
-      if (drop_phase != 2) fail($sformatf("latency phases reached %0d of 2", drop_phase));
-      if (parked_fast[0] + parked_fast[1] == 0) begin
-        fail("no beat returned into an unread slot while fast");
+      $display("beats returned into an unread slot: %0d/%0d (K/V), %0d/%0d as the ports saw them",
+               reused_unread[0], reused_unread[1], parked_seen[0], parked_seen[1]);
+      if (drops != DROP_COUNT) fail($sformatf("%0d of %0d latency drops", drops, DROP_COUNT));
+      if (lat_min != SLOW_MIN) fail("latency did not rise again");
+      if (reused_unread[0] < REUSE_GOAL || reused_unread[1] < REUSE_GOAL) begin
+        fail($sformatf("fewer than %0d K or V beats returned into an unread slot", REUSE_GOAL));
       end
     end
     if (test_name == "scales") begin
@@ -1296,47 +1323,107 @@ module tb;
     join_none
   endtask
 
-  // One long pass whose memory turns fast in its middle, after spans have
-  // been handed back early, and slow again, then a short job behind it.
+  // One long pass whose memory turns fast and slow again in its middle, then
+  // a short job behind it. Its keys are 64 bytes, two to a beat, so the gate
+  // passes half a slot per cycle. A fast burst into a span handed back early
+  // can then overtake the gate and find the span's K beats still unread. With
+  // keys of a whole beat the gate keeps pace with such a burst, so only V
+  // beats had to wait.
   task automatic build_latency_drop();
     int j;
     j = new_job(-1, -1);
-    add_pass(j, DTYPE_FP8, 1, 2, SMODE_HEAD, 0, 12287);
+    add_pass(j, DTYPE_FP8, 0, 2, SMODE_HEAD, 0, 12287);
     end_job(j);
     j = new_job(-1, -1);
     add_pass(j, DTYPE_INT8, 1, 1, SMODE_HEAD, 0, 299);
     end_job(j);
+    map_beats();
   endtask
 
   // LATENCY PHASES
-  // Latency is drawn when a burst is accepted. It falls to 1 to 16 cycles
-  // once a third of the long pass has left and spans are handed back, and
-  // rises to 200 to 400 again after two thirds. Due beats return in random
-  // order, so that fast bursts overtake the slow ones still owed and land in
-  // slots whose old beats are unread.
+  // Latency is drawn when a burst is accepted. From a third of the long pass
+  // to two thirds, it falls to 1 to 16 cycles for 512 keys and rises to 200 to
+  // 400 again for the next 512, four times. Each slow window fills the buffer
+  // and lets spans be handed back, and the fast bursts that follow return into
+  // them while the latency last sampled is still slow. Due beats return in
+  // random order, so that fast bursts also overtake the slow ones still owed.
   always @(posedge clk) begin
+    bit fast;
     if (rst_n && test_name == "latency_drop") begin
-      if (drop_phase == 0 && keys_out >= 4096 && u_dut.u_ahead.ahead_count_q != 0) begin
-        drop_phase = 1;
-        spans_at_drop = u_dut.u_ahead.ahead_count_q;
+      fast = keys_out >= DROP_FIRST_KEY && keys_out < DROP_FIRST_KEY + DROP_COUNT * DROP_PERIOD
+          && (keys_out - DROP_FIRST_KEY) % DROP_PERIOD < DROP_KEYS;
+      if (fast && lat_min == SLOW_MIN) begin
+        drops++;
         lat_min = 1;
         lat_max = 16;
-        $display("%0d: latency falls with %0d slots handed back early, %0d reserved", cycle,
-                 spans_at_drop, u_dut.u_plan.rob_used_q);
-      end else if (drop_phase == 1 && keys_out >= 8192) begin
-        drop_phase = 2;
-        lat_min = 200;
-        lat_max = 400;
-        $display("%0d: latency rises again", cycle);
+        $display("%0d: latency falls at key %0d with %0d slots handed back early", cycle, keys_out,
+                 u_dut.u_ahead.ahead_count_q);
+      end else if (!fast && lat_min != SLOW_MIN) begin
+        lat_min = SLOW_MIN;
+        lat_max = SLOW_MAX;
+        $display("%0d: latency rises at key %0d", cycle, keys_out);
       end
-      if (drop_phase == 0 && u_dut.u_plan.rob_used_q > max_used) begin
-        max_used = u_dut.u_plan.rob_used_q;
+      if (u_dut.u_kport.in_valid_q && u_dut.u_kport.resident_q[u_dut.u_kport.in_addr_q])
+        parked_seen[0]++;
+      if (u_dut.u_vport.in_valid_q && u_dut.u_vport.resident_q[u_dut.u_vport.in_addr_q])
+        parked_seen[1]++;
+    end
+  end
+
+  // SLOT REUSE COUNT
+  // Both ports reserve beats in stream order in a ring of ROB_BEATS slots, so
+  // beat n of the stream follows beat n - ROB_BEATS in its slot, and the old
+  // beat is read with the last key that uses it. A returning beat counts when
+  // the old key's K chunk (K port) or V chunk (V port) leaves at least
+  // REUSE_MARGIN cycles after the new beat was taken. The margin is more than
+  // the port's three cycles to its bank and the gate's read pipeline together,
+  // so every beat counted had to wait for the old one.
+  function automatic void map_beats();
+    int key = 0;
+    foreach (expected[n]) begin
+      if (expected[n].kind == KIND_DATA) begin
+        pass_t p = passes[expected[n].pass];
+        longint unsigned offset = token_addr(0, p, expected[n].page, expected[n].token);
+        longint unsigned last = offset + (1 << token_log2(p.dtype, p.hd)) - 1;
+        for (longint unsigned beat = offset / 128; beat <= last / 128; beat++) begin
+          if (!beat_serial.exists(beat * 128)) begin
+            beat_serial[beat*128] = beat_last_key.size();
+            beat_last_key.push_back(key);
+          end
+          beat_last_key[beat_serial[beat*128]] = key;
+        end
+        key++;
       end
-      if (drop_phase == 1) begin
-        if (u_dut.u_kport.in_valid_q && u_dut.u_kport.resident_q[u_dut.u_kport.in_addr_q])
-          parked_fast[0]++;
-        if (u_dut.u_vport.in_valid_q && u_dut.u_vport.resident_q[u_dut.u_vport.in_addr_q])
-          parked_fast[1]++;
+    end
+    count_reuse = 1'b1;
+  endfunction
+
+  task automatic note_reuse(int port, longint unsigned offset);
+    int n;
+    if (!beat_serial.exists(offset)) begin
+      fail($sformatf("port %0d beat at pool offset %h is no key's", port, offset));
+      return;
+    end
+    n = beat_serial[offset];
+    if (n >= ROB_BEATS)
+      reuse_open.push_back('{port: port, key: beat_last_key[n-ROB_BEATS], taken: cycle});
+  endtask
+
+  // A key that has not left yet leaves in the next cycle at the earliest.
+  always @(posedge clk) begin
+    reuse_t r;
+    bit left;
+    longint unsigned out_at;
+    for (int i = reuse_open.size() - 1; i >= 0; i--) begin
+      r = reuse_open[i];
+      left = r.key < key_left.size();
+      out_at = left ? key_left[r.key] : cycle + 1;
+      if (r.port == 1) out_at += V_DELAY;
+      if (out_at >= r.taken + REUSE_MARGIN) begin
+        reused_unread[r.port]++;
+        reuse_open.delete(i);
+      end else if (left) begin
+        reuse_open.delete(i);
       end
     end
   end
