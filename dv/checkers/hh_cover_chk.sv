@@ -39,8 +39,15 @@ module hh_cover_chk #(
     tree_valid_s1,
     tree_pass_s1,
     tree_prefix_s1,
-    tree_lo_ok_s1,
     tree_bit,
+    score_start,
+    score_key_data,
+    score_key_pos,
+    score_rec_lo,
+    score_lo,
+    score_hi,
+    score_prefix,
+    score_bitmap,
     tree_beat_valid,
     tree_beat_keep,
     tree_beat_hit,
@@ -93,8 +100,15 @@ module hh_cover_chk #(
   input logic tree_valid_s1;  // hh_score_tree stage 1
   input logic tree_pass_s1;
   input logic tree_prefix_s1;
-  input logic [NUM_ROWS-1:0] tree_lo_ok_s1;
   input logic [NUM_ROWS-1:0] tree_bit;
+  input logic score_start;  // hh_score key entry
+  input logic score_key_data;
+  input logic [POS_W-1:0] score_key_pos;
+  input logic [NUM_ROWS*POS_W-1:0] score_rec_lo;
+  input logic [NUM_ROWS*POS_W-1:0] score_lo;
+  input logic [NUM_ROWS*POS_W-1:0] score_hi;
+  input logic [POS_W-1:0] score_prefix;
+  input logic [NUM_ROWS*MASK_WORD_W-1:0] score_bitmap;
   input logic tree_beat_valid;  // hh_deq_tree bitmap beats
   input logic tree_beat_keep;
   input logic [NUM_ROWS-1:0] tree_beat_hit;
@@ -213,21 +227,36 @@ module hh_cover_chk #(
   c_tree_dtype_bf16 :
   cover property (rec_tree && seq_wgt_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_BF16);
 
-  // Keys that only the bitmap or only the row's own bound drops, in step with the
-  // attend bits of hh_score_tree's second stage
+  // Keys that only the bitmap drops, in step with the attend bits of
+  // hh_score_tree's second stage, whose bounds already hold each row's own
   logic [NUM_ROWS-1:0] tree_cut_bitmap;
-  logic [NUM_ROWS-1:0] tree_cut_lo;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_cut_bitmap <= '0;
-      tree_cut_lo <= '0;
     end else if (tree_valid_s1) begin
-      tree_cut_bitmap <= {NUM_ROWS{tree_pass_s1 && !tree_prefix_s1}} & tree_lo_ok_s1 & ~tree_bit;
-      tree_cut_lo <= {NUM_ROWS{tree_pass_s1}} & ~tree_lo_ok_s1 &
-          (tree_bit | {NUM_ROWS{tree_prefix_s1}});
+      tree_cut_bitmap <= {NUM_ROWS{tree_pass_s1 && !tree_prefix_s1}} & ~tree_bit;
     end else begin
       tree_cut_bitmap <= '0;
-      tree_cut_lo <= '0;
+    end
+  end
+
+  // Keys inside the record's bounds that only the row's own bound drops, at the
+  // key's entry to hh_score
+  logic [NUM_ROWS*POS_W-1:0] tree_rec_lo;
+  logic [NUM_ROWS-1:0] tree_cut_lo;
+  always_ff @(posedge clk) begin
+    if (score_start) tree_rec_lo <= score_rec_lo;
+  end
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      logic [POS_W-1:0] offset;
+      logic [POS_W-1:0] pos;
+      pos = score_key_pos;
+      offset = pos - score_prefix;
+      tree_cut_lo[r] = score_key_data && score_tree && score_rows[r] &&
+          (pos >= tree_rec_lo[r*POS_W+:POS_W]) && (pos <= score_hi[r*POS_W+:POS_W]) &&
+          (pos < score_lo[r*POS_W+:POS_W]) &&
+          ((pos < score_prefix) || score_bitmap[r*MASK_WORD_W+offset[5:0]]);
     end
   end
 
@@ -245,7 +274,7 @@ module hh_cover_chk #(
   c_tree_key_masked_by_bitmap :
   cover property ((tree_base_attend & tree_cut_bitmap) != '0);
   c_tree_key_cut_by_row_bound :
-  cover property ((tree_base_attend & tree_cut_lo) != '0);
+  cover property (tree_cut_lo != '0);
 
   // A row of a tree pass that attends nothing while another row attends a key
   logic [NUM_ROWS-1:0] tree_attended_q;
@@ -424,8 +453,15 @@ bind hh_top hh_cover_chk #(
     .tree_valid_s1(u_score.u_tree.tree_valid_s1),
     .tree_pass_s1(u_score.u_tree.tree_pass_s1),
     .tree_prefix_s1(u_score.u_tree.tree_prefix_s1),
-    .tree_lo_ok_s1(u_score.u_tree.tree_lo_ok_s1),
     .tree_bit(u_score.u_tree.tree_bit),
+    .score_start(u_score.score_in_start),
+    .score_key_data(u_score.score_in_data),
+    .score_key_pos(u_score.deq_k_pos),
+    .score_rec_lo(u_score.seq_score_rec[R_LO_LSB+:NUM_ROWS*POS_W]),
+    .score_lo(u_score.score_lo_q),
+    .score_hi(u_score.score_hi_q),
+    .score_prefix(u_score.score_prefix_q),
+    .score_bitmap(u_score.score_row_bitmap),
     .tree_beat_valid(u_deq.u_qload.u_tree.tree_beat_valid),
     .tree_beat_keep(u_deq.u_qload.u_tree.tree_beat_keep),
     .tree_beat_hit(u_deq.u_qload.u_tree.tree_hit),

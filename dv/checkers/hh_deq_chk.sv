@@ -51,6 +51,7 @@ module hh_deq_chk #(
     input logic [           11:5] deq_mask_addr,
     input logic [            1:0] deq_mask_len,
     input logic                   deq_rec_tree,
+    input logic                   deq_rec_empty,
     input logic [            6:0] deq_rec_tsize,
     input logic [   NUM_ROWS-1:0] deq_rec_rows,
     input logic [   NUM_ROWS-1:0] deq_tree_we,
@@ -217,7 +218,7 @@ module hh_deq_chk #(
   logic [NUM_ROWS-1:0] bank_written[2];
   logic [NUM_TAGS-1:0] faulted;
   logic [NUM_TAGS-1:0] abort_q;
-  logic [NUM_ROWS:0] pass_queue[$];  // {tree, rows}
+  logic [NUM_ROWS:0] pass_queue[$];  // {tree with keys, rows}
   logic [NUM_ROWS:0] gate_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,7 +235,7 @@ module hh_deq_chk #(
       if (deq_rec_pop) begin
         pop_bank <= !pop_bank;
         bank_tsize[pop_bank] <= deq_rec_tsize;
-        pass_queue.push_back({deq_rec_tree, deq_rec_rows});
+        pass_queue.push_back({deq_rec_tree && !deq_rec_empty, deq_rec_rows});
       end
       if (kvf_k_valid && (kvf_k_kind == KIND_START_C)) begin
         gate_bank <= !gate_bank;
@@ -265,6 +266,17 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (kvf_k_valid && (kvf_k_kind == KIND_DATA_C) && gate_pass[NUM_ROWS] && !cmd_abort[kvf_k_tag] &&
       !faulted[kvf_k_tag]) |-> ((bank_written[gate_bank] & gate_pass[NUM_ROWS-1:0]) == gate_pass[NUM_ROWS-1:0]));
+
+  // hh_score loads each tree row's own lower bound at START, so the rows are
+  // written before the START of their pass leaves the gate.
+  logic [NUM_ROWS:0] next_pass;
+  always_comb next_pass = (pass_queue.size() != 0) ? pass_queue[0] : '0;
+
+  a_tree_start_after_bitmaps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (kvf_k_valid && (kvf_k_kind == KIND_START_C) && next_pass[NUM_ROWS] &&
+      !cmd_abort[kvf_k_tag] && !faulted[kvf_k_tag]) |->
+      ((bank_written[!gate_bank] & next_pass[NUM_ROWS-1:0]) == next_pass[NUM_ROWS-1:0]));
 
   a_tree_write_loaded_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,6 +320,7 @@ bind hh_deq hh_deq_chk #(
     .deq_mask_addr     (u_qload.deq_cur_maddr_q[11:5]),
     .deq_mask_len      (u_qload.deq_cur_mlen_q),
     .deq_rec_tree      (seq_deq_rec[R_TREE_BIT]),
+    .deq_rec_empty     (seq_deq_rec[R_EMPTY_BIT]),
     .deq_rec_tsize     (seq_deq_rec[R_TSIZE_LSB+:TSIZE_W]),
     .deq_rec_rows      (seq_deq_rec[R_ROWS_LSB+:NUM_ROWS]),
     .deq_tree_done     (u_qload.deq_tree_done),

@@ -24,13 +24,15 @@ module hh_score_chk #(
     input logic                   score_bank_q,
     input logic                   score_bank_next_q,
     input logic [   NUM_ROWS-1:0] score_rows_q,
-    input logic [NUM_ROWS*24-1:0] score_lo_q,
     input logic [NUM_ROWS*24-1:0] score_hi_q,
     input logic                   score_tree_q,
     input logic [           23:0] score_prefix_q,
     input logic [NUM_ROWS*64-1:0] score_row_bitmap,
     input logic [NUM_ROWS*24-1:0] score_row_lo,
-    input logic [            6:0] rec_tsize
+    input logic [NUM_ROWS*24-1:0] rec_lo,
+    input logic [            6:0] rec_tsize,
+    input logic                   tree_key_valid,
+    input logic [   NUM_ROWS-1:0] tree_keep
 );
 
   `include "hh_pipe.vh"
@@ -130,8 +132,18 @@ module hh_score_chk #(
     (in_start |-> !in_pass) and (in_end |-> in_pass) and (in_data |-> in_pass));
 
   // ATTEND RULE
-  // Recomputed at the key's entry from the pass bounds and the bank's tree rows,
+  // Recomputed at the key's entry from the record's bounds and the bank's tree rows,
   // and compared when the key leaves. Outside tree passes this is the bound check alone.
+  // The record's lower bounds and each tree row's own bound are taken at START.
+  logic [NUM_ROWS*24-1:0] pass_lo;
+  logic [NUM_ROWS*24-1:0] pass_row_lo;
+  always_ff @(posedge clk) begin
+    if (in_start) begin
+      pass_lo <= rec_lo;
+      pass_row_lo <= score_row_lo;
+    end
+  end
+
   logic [NUM_ROWS-1:0] rule_attend;
   always_comb begin
     for (int r = 0; r < NUM_ROWS; r++) begin
@@ -139,9 +151,9 @@ module hh_score_chk #(
       logic [23:0] hi;
       logic [23:0] lo_r;
       logic [23:0] offset;
-      lo = score_lo_q[r*24+:24];
+      lo = pass_lo[r*24+:24];
       hi = score_hi_q[r*24+:24];
-      lo_r = score_row_lo[r*24+:24];
+      lo_r = pass_row_lo[r*24+:24];
       offset = deq_k_pos - score_prefix_q;
       rule_attend[r] = score_rows_q[r] && in_data && (deq_k_pos >= lo) && (deq_k_pos <= hi);
       if (score_tree_q) begin
@@ -176,6 +188,15 @@ module hh_score_chk #(
         ((score_row_bitmap[r*64+:64] >> pass_tsize) == '0));
   end
 
+  // The tree rule's output moves only SCORE_TREE_LAT cycles after a key, which is
+  // where hh_score joins it to the attend bits.
+  a_tree_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) (history && (tree_keep != $past(
+      tree_keep
+  ))) |-> $past(
+      tree_key_valid, SCORE_TREE_LAT
+  ));
+
   a_no_tree_write_to_read_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((deq_tree_we != '0) && (in_pass || in_start)) |->
@@ -193,5 +214,8 @@ bind hh_score hh_score_chk #(
     .NUM_ROWS(NUM_ROWS)
 ) u_chk (
     .*,
-    .rec_tsize(seq_score_rec[R_TSIZE_LSB+:TSIZE_W])
+    .rec_lo(seq_score_rec[R_LO_LSB+:NUM_ROWS*POS_W]),
+    .rec_tsize(seq_score_rec[R_TSIZE_LSB+:TSIZE_W]),
+    .tree_key_valid(score_in_data),
+    .tree_keep(score_tree_keep)
 );

@@ -347,11 +347,28 @@ module hh_seq_chk #(
       (seq_rec[R_EMPTY_BIT] || ((key_t'(seq_rec[R_KFIRST_LSB+:POS_W]) == pass_lo) &&
       (key_t'(seq_rec[R_KLAST_LSB+:POS_W]) == pass_hi))));
 
-  a_plain_fields_zero :
+  // Other tree fields of a plain pass are left as they fall, because every
+  // consumer reads them only with the tree bit.
+  a_plain_not_tree :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pass_push && !job_is_tree |-> !seq_rec[R_TREE_BIT] &&
-      (seq_rec[R_TSIZE_LSB+:TSIZE_W] == '0) && (seq_rec[R_PREFIX_LSB+:POS_W] == '0) &&
-      (seq_rec[R_WINDOW_LSB+:POS_W] == '0) && (seq_rec[R_MADDR_LSB+:ADDR_W] == '0));
+      (seq_rec[R_TSIZE_LSB+:TSIZE_W] == '0));
+
+  // ROW TOKENS
+  logic tokens_ok;
+  always_comb begin
+    tokens_ok = (job_group != '0);
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      key_t token;
+      token = key_t'(seq_rec[R_TOKEN_LSB+r*R_TOKEN_W+:R_TOKEN_W]);
+      if (exp_rows[r] && (job_group != '0) && (token != key_t'(r) / key_t'(job_group))) begin
+        tokens_ok = 1'b0;
+      end
+    end
+  end
+
+  a_row_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_pass_push |-> tokens_ok);
 
   // COVERAGE
   c_tree_pass_tokens :

@@ -28,6 +28,7 @@ module hh_deq_tree #(
   // LOCAL SIZES
   localparam WORD_IDX_W = 4;  // bitmap word within the burst, 0 to 10
   localparam LANE_W = 2;  // word within a 32-byte beat
+  localparam BEAT_IDX_W = WORD_IDX_W - LANE_W;  // beat within the burst, 0 to 2
   localparam COUNT_W = TSIZE_W;  // set bits of one bitmap, 0 to 64
   localparam SUM_W = POS_W + 1;  // signed lower-bound sum
 
@@ -61,61 +62,29 @@ module hh_deq_tree #(
   output [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
   // RECORD FIELDS
-  wire [GROUP_W-1:0] rec_group = seq_deq_rec[R_GROUP_LSB+:GROUP_W];
   wire [NUM_ROWS-1:0] rec_rows = seq_deq_rec[R_ROWS_LSB+:NUM_ROWS];
+  wire [NUM_ROWS*R_TOKEN_W-1:0] rec_token = seq_deq_rec[R_TOKEN_LSB+:NUM_ROWS*R_TOKEN_W];
   wire [TSIZE_W-1:0] rec_tsize = seq_deq_rec[R_TSIZE_LSB+:TSIZE_W];
   wire [POS_W-1:0] rec_prefix = seq_deq_rec[R_PREFIX_LSB+:POS_W];
   wire [POS_W-1:0] rec_window = seq_deq_rec[R_WINDOW_LSB+:POS_W];
   wire [LANE_W-1:0] rec_first_lane = seq_deq_rec[R_MADDR_LSB+3+:LANE_W];
 
-  // Token of row r, r / G, for G from 1 to 8 and r below 8
-  function [2:0] row_token;
-    input [2:0] row;
-    input [GROUP_W-1:0] group;
-    reg [GROUP_W:0] twice;
-    begin
-      twice = {group, 1'b0};
-      case (group)
-        4'd1: row_token = row;
-        4'd2: row_token = {1'b0, row[2:1]};
-        default: begin
-          if ({2'b00, row} >= twice) row_token = 3'd2;
-          else if ({1'b0, row} >= group) row_token = 3'd1;
-          else row_token = 3'd0;
-        end
-      endcase
-    end
-  endfunction
-
-  // CAPTURE
-  reg [NUM_ROWS*WORD_IDX_W-1:0] tree_word;
-  reg [MASK_WORD_W-1:0] tree_below;
-  integer r;
-  integer b;
-  always @(*) begin
-    for (r = 0; r < NUM_ROWS; r = r + 1) begin
-      tree_word[r*WORD_IDX_W+:WORD_IDX_W] = {2'b00, rec_first_lane} +
-          {1'b0, row_token(r[2:0], rec_group)};
-    end
-    for (b = 0; b < MASK_WORD_W; b = b + 1) begin
-      tree_below[b] = (b < rec_tsize);
-    end
-  end
-
   wire [SUM_W-1:0] tree_base = {1'b0, rec_prefix} - {1'b0, rec_window};
 
   // PASS SLOTS
-  reg [NUM_ROWS*WORD_IDX_W-1:0] tree_slot_word_q[0:1];
+  reg [NUM_ROWS*R_TOKEN_W-1:0] tree_slot_token_q[0:1];
   reg [NUM_ROWS-1:0] tree_slot_rows_q[0:1];
-  reg [MASK_WORD_W-1:0] tree_slot_below_q[0:1];
+  reg [LANE_W-1:0] tree_slot_lane_q[0:1];  // lane of the first node's word
+  reg [TSIZE_W-1:0] tree_slot_tsize_q[0:1];
   reg [SUM_W-1:0] tree_slot_base_q[0:1];  // PREFIX - W
   reg tree_slot_windowed_q[0:1];
 
   always @(posedge clk) begin
     if (tree_capture) begin
-      tree_slot_word_q[tree_capture_slot]     <= tree_word;
+      tree_slot_token_q[tree_capture_slot]    <= rec_token;
       tree_slot_rows_q[tree_capture_slot]     <= rec_rows;
-      tree_slot_below_q[tree_capture_slot]    <= tree_below;
+      tree_slot_lane_q[tree_capture_slot]     <= rec_first_lane;
+      tree_slot_tsize_q[tree_capture_slot]    <= rec_tsize;
       tree_slot_base_q[tree_capture_slot]     <= tree_base;
       tree_slot_windowed_q[tree_capture_slot] <= (rec_window != {POS_W{1'b0}});
     end
@@ -131,18 +100,29 @@ module hh_deq_tree #(
   reg [SUM_W-1:0] tree_base_s1;
   reg tree_windowed_s1;
 
-  wire [NUM_ROWS*WORD_IDX_W-1:0] tree_beat_word = tree_slot_word_q[tree_beat_slot];
+  wire [NUM_ROWS*R_TOKEN_W-1:0] tree_beat_token = tree_slot_token_q[tree_beat_slot];
   wire [NUM_ROWS-1:0] tree_beat_rows = tree_slot_rows_q[tree_beat_slot];
-  wire [MASK_WORD_W-1:0] tree_beat_below = tree_slot_below_q[tree_beat_slot];
+  wire [LANE_W-1:0] tree_beat_first_lane = tree_slot_lane_q[tree_beat_slot];
+  wire [TSIZE_W-1:0] tree_beat_tsize = tree_slot_tsize_q[tree_beat_slot];
 
+  // Row r takes word first lane + token of the burst, and bits at or above N are cleared.
+  reg [WORD_IDX_W-1:0] tree_word;
   reg [NUM_ROWS-1:0] tree_hit;
   reg [NUM_ROWS*MASK_WORD_W-1:0] tree_lane;
+  reg [MASK_WORD_W-1:0] tree_beat_below;
+  integer r;
+  integer b;
   always @(*) begin
     for (r = 0; r < NUM_ROWS; r = r + 1) begin
+      tree_word = {{(WORD_IDX_W - LANE_W) {1'b0}}, tree_beat_first_lane} +
+          {{(WORD_IDX_W - R_TOKEN_W) {1'b0}}, tree_beat_token[r*R_TOKEN_W+:R_TOKEN_W]};
       tree_hit[r] = tree_beat_rows[r] &&
-          ({2'b00, tree_beat_word[r*WORD_IDX_W+LANE_W+:2]} == tree_beat_index);
+          ({{(QBEAT_W - BEAT_IDX_W) {1'b0}}, tree_word[LANE_W+:BEAT_IDX_W]} == tree_beat_index);
       tree_lane[r*MASK_WORD_W+:MASK_WORD_W] =
-          tree_beat_data[tree_beat_word[r*WORD_IDX_W+:LANE_W]*MASK_WORD_W+:MASK_WORD_W];
+          tree_beat_data[tree_word[0+:LANE_W]*MASK_WORD_W+:MASK_WORD_W];
+    end
+    for (b = 0; b < MASK_WORD_W; b = b + 1) begin
+      tree_beat_below[b] = (b < tree_beat_tsize);
     end
   end
 

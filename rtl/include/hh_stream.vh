@@ -92,13 +92,16 @@ localparam R_PSTRIDE_LSB = R_AUX_LSB + ADDR_W;
 localparam R_PSTRIDE_W = 32;
 // Tree pass: R_LO and R_HI hold the pass bounds for every active row, R_MADDR the
 // bitmap word of the pass's first node, and R_PREFIX and R_WINDOW give each row's
-// own lower bound once its bitmap is known.
+// own lower bound once its bitmap is known. These fields are valid only with
+// R_TREE, and R_TOKEN holds the token of every row in every pass.
 localparam R_TREE_BIT = R_PSTRIDE_LSB + R_PSTRIDE_W;
 localparam R_TSIZE_LSB = R_TREE_BIT + 1;
 localparam R_PREFIX_LSB = R_TSIZE_LSB + TSIZE_W;
 localparam R_WINDOW_LSB = R_PREFIX_LSB + POS_W;
 localparam R_MADDR_LSB = R_WINDOW_LSB + POS_W;
-localparam REC_W = R_MADDR_LSB + ADDR_W;
+localparam R_TOKEN_LSB = R_MADDR_LSB + ADDR_W;
+localparam R_TOKEN_W = TOKENS_W - 1;  // token of a row, 0 to 7
+localparam REC_W = R_TOKEN_LSB + NUM_ROWS * R_TOKEN_W;
 
 // PARTIAL-STATE RECORD
 localparam PSH_S_LSB = 0;

@@ -93,7 +93,7 @@ module hh_score #(
   localparam MUL_LAT = FP32_MUL_SPLIT_LAT;  // scale multiply
   localparam SIDE_LAT = IN_LAT + DOT_LAT + ADD_LAT + MUL_LAT;  // SCORE_LAT
   localparam COMB_AT = IN_LAT + DOT_LAT;  // chunk values leave the rounding
-  localparam TREE_AT = 2;  // attend bits meet the tree rule
+  localparam TREE_AT = SCORE_TREE_LAT;  // attend bits meet the tree rule
   localparam MUL_AT = COMB_AT + ADD_LAT;  // key sums enter the multiply
   localparam DIM_W = 9;
   localparam DOT_MAG_W = 39;
@@ -149,6 +149,7 @@ module hh_score #(
   wire score_in_data = deq_k_valid && (deq_k_kind == KIND_DATA);
 
   // CURRENT PASS
+  reg [NUM_ROWS*POS_W-1:0] score_start_lo;  // bounds loaded at START
   reg score_bank_next_q;
   reg score_bank_q;
   reg [NUM_ROWS-1:0] score_rows_q;
@@ -196,7 +197,7 @@ module hh_score #(
   // Bounds are data flops, meaningful from the START that loads them.
   always @(posedge clk) begin
     if (score_in_start) begin
-      score_lo_q     <= rec_lo;
+      score_lo_q     <= score_start_lo;
       score_hi_q     <= rec_hi;
       score_prefix_q <= rec_prefix;
     end
@@ -237,7 +238,7 @@ module hh_score #(
   wire [NUM_ROWS*DOT_WIDTH*QELEM_W-1:0] score_query;
   wire [NUM_ROWS-1:0] score_query_nonfinite;
   wire [NUM_ROWS*MASK_WORD_W-1:0] score_row_bitmap;
-  wire [NUM_ROWS*POS_W-1:0] score_row_lo;
+  wire [NUM_ROWS*POS_W-1:0] score_row_lo;  // bank of the next START
 
   hh_score_qbank #(
       .NUM_ROWS (NUM_ROWS),
@@ -263,8 +264,17 @@ module hh_score #(
       .score_rd_query    (score_query),
       .score_rd_nonfinite(score_query_nonfinite),
       .score_rd_bitmap   (score_row_bitmap),
+      .score_lo_bank     (score_bank_next_q),
       .score_rd_lo       (score_row_lo)
   );
+
+  // ROW LOWER BOUNDS
+  // A tree row takes its own bound in place of the pass's. The own bound is never
+  // below the job's, and no key of the pass comes before the pass's first key, so
+  // a partition's cut needs no compare here.
+  always @(*) begin
+    score_start_lo = rec_tree ? score_row_lo : rec_lo;
+  end
 
   // ATTEND BITS
   reg [NUM_ROWS-1:0] score_in_attend;
@@ -276,8 +286,8 @@ module hh_score #(
   end
 
   // TREE RULE
-  // The bounds above stay in the key's entry stage. The tree rule takes two stages
-  // of its own and joins the attend bits on their way to stage TREE_AT + 1.
+  // The bounds above stay in the key's entry stage. The tree rule takes TREE_AT
+  // stages of its own and joins the attend bits on their way to stage TREE_AT + 1.
   wire [NUM_ROWS-1:0] score_tree_keep;
 
   hh_score_tree #(
@@ -290,7 +300,6 @@ module hh_score #(
       .pass_tree  (score_tree_q),
       .pass_prefix(score_prefix_q),
       .row_bitmap (score_row_bitmap),
-      .row_lo     (score_row_lo),
       .tree_keep  (score_tree_keep)
   );
 

@@ -23,6 +23,7 @@ module hh_score_qbank #(
     score_rd_query,
     score_rd_nonfinite,
     score_rd_bitmap,
+    score_lo_bank,
     score_rd_lo
 );
 
@@ -61,6 +62,7 @@ module hh_score_qbank #(
   output [NUM_ROWS*DOT_WIDTH*ELEM_W-1:0] score_rd_query;
   output [NUM_ROWS-1:0] score_rd_nonfinite;
   output [NUM_ROWS*MASK_WORD_W-1:0] score_rd_bitmap;
+  input score_lo_bank;  // bank of the pass being started
   output [NUM_ROWS*POS_W-1:0] score_rd_lo;
 
   // QUERY NON-FINITE FLAGS
@@ -99,7 +101,7 @@ module hh_score_qbank #(
   end
 
   assign score_rd_bitmap = score_bitmap_q[score_rd_bank];
-  assign score_rd_lo = score_lo_q[score_rd_bank];
+  assign score_rd_lo = score_lo_q[score_lo_bank];
 
   // STORAGE
   // Each bank row is its own 4,096-bit array of 16 beats.

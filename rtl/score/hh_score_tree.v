@@ -1,4 +1,4 @@
-// Tree-mask attend rule, two stages beside the dot product.
+// Tree-mask attend rule beside the dot product.
 module hh_score_tree #(
     parameter NUM_ROWS = 8
 ) (
@@ -9,7 +9,6 @@ module hh_score_tree #(
     pass_tree,
     pass_prefix,
     row_bitmap,
-    row_lo,
     tree_keep
 );
 
@@ -24,24 +23,14 @@ module hh_score_tree #(
   input pass_tree;
   input [POS_W-1:0] pass_prefix;
   input [NUM_ROWS*MASK_WORD_W-1:0] row_bitmap;
-  input [NUM_ROWS*POS_W-1:0] row_lo;
-  output [NUM_ROWS-1:0] tree_keep;  // two cycles after the key, all ones outside a tree pass
+  output [NUM_ROWS-1:0] tree_keep;  // SCORE_TREE_LAT after the key, ones outside a tree pass
 
-  // STAGE 1: COMPARES
+  // STAGE 1: PREFIX COMPARE
   // Below the prefix the offset wraps, and its bit is not used.
   reg tree_valid_s1;
   reg tree_pass_s1;
   reg tree_prefix_s1;  // key is below PREFIX
   reg [OFFSET_W-1:0] tree_offset_s1;
-  reg [NUM_ROWS-1:0] tree_lo_ok_s1;
-
-  reg [NUM_ROWS-1:0] tree_lo_ok;
-  integer r;
-  always @(*) begin
-    for (r = 0; r < NUM_ROWS; r = r + 1) begin
-      tree_lo_ok[r] = (key_pos >= row_lo[r*POS_W+:POS_W]);
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,13 +45,13 @@ module hh_score_tree #(
       tree_pass_s1   <= pass_tree;
       tree_prefix_s1 <= (key_pos < pass_prefix);
       tree_offset_s1 <= key_pos[OFFSET_W-1:0] - pass_prefix[OFFSET_W-1:0];
-      tree_lo_ok_s1  <= tree_lo_ok;
     end
   end
 
   // STAGE 2: BIT SELECT
   reg [NUM_ROWS-1:0] tree_bit;
   reg [MASK_WORD_W-1:0] tree_word;
+  integer r;
   always @(*) begin
     for (r = 0; r < NUM_ROWS; r = r + 1) begin
       tree_word   = row_bitmap[r*MASK_WORD_W+:MASK_WORD_W];
@@ -73,8 +62,7 @@ module hh_score_tree #(
   reg [NUM_ROWS-1:0] tree_keep_s2;
   always @(posedge clk) begin
     if (tree_valid_s1) begin
-      tree_keep_s2 <= ~{NUM_ROWS{tree_pass_s1}} |
-          (tree_lo_ok_s1 & (tree_bit | {NUM_ROWS{tree_prefix_s1}}));
+      tree_keep_s2 <= ~{NUM_ROWS{tree_pass_s1}} | tree_bit | {NUM_ROWS{tree_prefix_s1}};
     end
   end
 

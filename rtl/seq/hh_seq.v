@@ -87,10 +87,7 @@ module hh_seq #(
   reg [ST_W-1:0] seq_state_q;
   reg seq_live_q;  // out of reset, so no job is taken while reset is asserted
   reg [WAIT_W-1:0] seq_wait_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The reject bit is acted on when the job is taken and is not read again.
   reg [JOB_W-1:0] seq_job_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // JOB FIELDS
   wire [TAG_W-1:0] seq_tag = seq_job_q[J_TAG_LSB+:TAG_W];
@@ -160,7 +157,6 @@ module hh_seq #(
   reg [2*TOKENS_W-1:0] seq_rows_s1;  // T * G
   reg [J_KVHEADS_W-1:0] seq_kvm1_s1;
   reg [PART_W-1:0] seq_pcm1_s1;
-  reg seq_tree_s1;
   reg [POS_W-1:0] seq_prefix_s1;  // first tree key, LENGTH - N
 
   always @(posedge clk) begin
@@ -175,7 +171,6 @@ module hh_seq #(
     seq_rows_s1 <= seq_tokens * seq_group;
     seq_kvm1_s1 <= seq_kvheads - 1'b1;
     seq_pcm1_s1 <= seq_part_count - 1'b1;
-    seq_tree_s1 <= seq_is_tree;
     seq_prefix_s1 <= seq_len - {{(POS_W - TSIZE_W) {1'b0}}, seq_tsize};
   end
 
@@ -190,9 +185,6 @@ module hh_seq #(
   reg [KEY_W-1:0] seq_step_s2;  // keys per partition
   reg [19:0] seq_rowstride_s2;  // bytes of one row group of queries
   reg [R_PSTRIDE_W-1:0] seq_pstride_s2;
-  reg seq_tree_s2;
-  reg [POS_W-1:0] seq_tree_prefix_s2;
-  reg [POS_W-1:0] seq_tree_window_s2;
   reg [ADDR_W-1:0] seq_tree_maddr_s2;
 
   // A tree job's first node is QPOS - PREFIX, below 64, and its record is 512-byte
@@ -202,15 +194,10 @@ module hh_seq #(
   // Every row of a tree job takes its lower bound from PREFIX.
   always @(posedge clk) begin
     for (i = 0; i < NUM_ROWS; i = i + 1) begin
-      seq_pos_s2[i*POS_W+:POS_W] <= seq_tree_s1 ? seq_prefix_s1
+      seq_pos_s2[i*POS_W+:POS_W] <= seq_is_tree ? seq_prefix_s1
           : seq_qpos + {{(POS_W - TOKENS_W) {1'b0}}, seq_token_s1[i*TOKENS_W+:TOKENS_W]};
     end
-    seq_tree_s2 <= seq_tree_s1;
-    seq_tree_prefix_s2 <= seq_tree_s1 ? seq_prefix_s1 : POS_ZERO;
-    seq_tree_window_s2 <= seq_tree_s1 ? seq_window : POS_ZERO;
-    seq_tree_maddr_s2 <= seq_tree_s1
-        ? {seq_mrec, seq_node, {MASK_WORD_LOG2{1'b0}}}
-        : {ADDR_W{1'b0}};
+    seq_tree_maddr_s2 <= {seq_mrec, seq_node, {MASK_WORD_LOG2{1'b0}}};
     seq_active_s2 <= seq_active_s1;
     seq_wm1_s2 <= seq_wm1_s1;
     seq_win_on_s2 <= seq_win_on_s1;
@@ -239,7 +226,7 @@ module hh_seq #(
           ? ({1'b0, seq_pos_s2[i*POS_W+:POS_W]} - {1'b0, seq_wm1_s2})
           : {(POS_W + 1) {1'b0}};
       seq_hi_s3[i*POS_W+:POS_W] <=
-          (!seq_tree_s2 && (seq_pos_s2[i*POS_W+:POS_W] < seq_lenm1_s2))
+          (!seq_is_tree && (seq_pos_s2[i*POS_W+:POS_W] < seq_lenm1_s2))
           ? seq_pos_s2[i*POS_W+:POS_W] : seq_lenm1_s2;
     end
     seq_active_s3 <= seq_active_s2;
@@ -610,11 +597,14 @@ module hh_seq #(
     seq_rec[R_OADDR_LSB+:ADDR_W] = seq_oaddr_s11;
     seq_rec[R_AUX_LSB+:ADDR_W] = seq_aux_s11;
     seq_rec[R_PSTRIDE_LSB+:R_PSTRIDE_W] = seq_pstride_s2;
-    seq_rec[R_TREE_BIT] = seq_tree_s2;
+    seq_rec[R_TREE_BIT] = seq_is_tree;
     seq_rec[R_TSIZE_LSB+:TSIZE_W] = seq_tsize;
-    seq_rec[R_PREFIX_LSB+:POS_W] = seq_tree_prefix_s2;
-    seq_rec[R_WINDOW_LSB+:POS_W] = seq_tree_window_s2;
+    seq_rec[R_PREFIX_LSB+:POS_W] = seq_prefix_s1;
+    seq_rec[R_WINDOW_LSB+:POS_W] = seq_window;
     seq_rec[R_MADDR_LSB+:ADDR_W] = seq_tree_maddr_s2;
+    for (i = 0; i < NUM_ROWS; i = i + 1) begin
+      seq_rec[R_TOKEN_LSB+i*R_TOKEN_W+:R_TOKEN_W] = seq_token_s1[i*TOKENS_W+:R_TOKEN_W];
+    end
   end
 
   // WALK REQUEST
