@@ -117,7 +117,8 @@ def draw(args):
                          "old": text.strip(), "new": mutate(text).strip(),
                          "test": "", "result": "not run"})
     existing = read_table() if args.add else []
-    first = max((int(row["id"][1:]) for row in existing), default=0) + 1
+    used = [int(row["id"][1:]) for row in existing] + [int(name[1:]) for name in left_rows()]
+    first = max(used, default=0) + 1
     for index, row in enumerate(rows, first):
         row["id"] = f"M{index:02d}"
     write_table(existing + rows)
@@ -129,11 +130,28 @@ def read_table():
                                    delimiter="\t"))
 
 
+# Rows that left the table keep their numbers, so that a number names one mutant only.
+LEFT_PREFIX = "# Rows that left the table:"
+
+
+def left_rows():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith(LEFT_PREFIX):
+                return line[len(LEFT_PREFIX):].split()
+    return []
+
+
 def write_table(rows):
+    left = left_rows()
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of the tree, "
                      "never to the product.\n")
+        if left:
+            handle.write(f"{LEFT_PREFIX} {' '.join(left)}\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
