@@ -26,7 +26,7 @@ module tb;
   localparam int R_HD_LSB = 9;
   localparam int R_PS_LSB = 11;
   localparam int R_KVH_LSB = 21;
-  localparam int REC_W = 715;
+  localparam int REC_W = 843;
 
   // CACHE LAYOUT CODES
   localparam int DTYPE_BF16 = 0;
@@ -1130,6 +1130,8 @@ module tb;
     deq_q_loaded = 1'b0;
     out_release = 1'b0;
     bt_page_valid = 1'b0;
+    if ($bits(u_dut.seq_kvf_rec) != REC_W)
+      $fatal(1, "pass record is %0d bits, the bench's layout %0d", $bits(u_dut.seq_kvf_rec), REC_W);
     if (!$value$plusargs("test=%s", test_name)) test_name = "layouts";
     debug = $test$plusargs("debug");
 
