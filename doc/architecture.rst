@@ -164,13 +164,18 @@ bounds, from the window's cut of the prefix to the last key, so the walk,
 the page reads and the read-once rule work exactly as for a prefill pass. It
 also passes the tree size, PREFIX, the window and the address of the pass's
 first bitmap word in the pass record (``R_TREE_BIT``, ``R_TSIZE``,
-``R_PREFIX``, ``R_WINDOW``, ``R_MADDR``).
+``R_PREFIX``, ``R_WINDOW``, ``R_MADDR``). These fields are read only together
+with ``R_TREE_BIT``, so other passes leave them as the job holds them. Every
+pass record also carries the query token of each row (``R_TOKEN``), from the
+fold of rows onto tokens that ``hh_seq`` already makes for the bounds.
 
 ``hh_deq`` reads the pass's bitmap words on its own M-port ID, in one burst of
 one to three beats issued beside the query bursts, and under the same abort
-check, room reservation and outstanding count. ``hh_deq_tree`` takes each
-row's word from the beats, clears the bits at or above the tree size, counts
-the remaining bits and forms the row's own lower bound in three stages, then
+check, room reservation and outstanding count. Each pass slot of ``hh_deq_tree``
+keeps the rows' tokens, the lane of the pass's first word and the tree size.
+The unit takes each row's word from the beats by its token, clears the bits
+at or above the tree size, counts the remaining bits and forms the row's own
+lower bound in three stages, then
 writes the bitmap and the bound into the pass's query bank through the
 ``deq_tree_*`` port. The burst counts as done only once these rows are
 written, so ``deq_q_loaded``, and with it the entry gate, waits for the
@@ -178,13 +183,15 @@ bitmaps as it waits for the queries. A bitmap burst answered with an error
 reports MASK_READ.
 
 ``hh_score`` keeps a 64-bit bitmap and a lower bound per row in each bank,
-and takes the tree flag and PREFIX from its pass record at START.
-``hh_score_tree`` applies the attend rule in two stages beside the dot
-product, from the key position that enters with the key. The first stage
-compares the position with each row's bound and with PREFIX and forms the
-offset into the tree, and the second selects the bitmap bit. The result joins
-the existing bound check, so tree passes run at the key rate of prefill
-passes. Outside tree passes the rule gives all ones.
+and takes the tree flag and PREFIX from its pass record at START. At START of
+a tree pass each row's own bound is loaded as the row's lower bound, in place
+of the pass's shared one, because it is never below it. ``hh_score_tree``
+applies the rest of the attend rule in ``SCORE_TREE_LAT`` (two) stages beside
+the dot product, from the key position that enters with the key. The first
+stage compares the position with PREFIX and forms the offset into the tree,
+and the second selects the bitmap bit. The result joins the existing bound
+check, so tree passes run at the key rate of prefill passes. Outside tree
+passes the rule gives all ones.
 
 Weights and substream merge
 ---------------------------
