@@ -168,11 +168,13 @@ aborted beats skipped without       ``abort_late``: an aborted job's reads
 waiting: a late beat lands in the   return after the next job's bursts
 next job's slot                     were issued, and the next job's keys
                                     are checked
-a span handed back with a stale V   ``latency_drop``: memory latency falls
-beat when the V line is longer      from 200 to 400 cycles to 1 to 16
-than the buffer less the hand-back  while spans are handed back, so new
-limit                               beats return into slots whose old
-                                    beats are unread, and rises again
+a span handed back with a stale V   ``latency_drop``: with 64-byte keys,
+beat when the V line is longer      two to a beat, memory latency falls
+than the buffer less the hand-back  four times from 200 to 400 cycles to
+limit                               1 to 16 while spans are handed back,
+                                    so new K and V beats return into
+                                    slots whose old beats are unread,
+                                    and rises again
 =================================== ====================================
 
 The shipped sizes keep the second counterexample out of reach, so its test
