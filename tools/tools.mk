@@ -1,11 +1,18 @@
 # Commands of the team's tools. Every other file speaks of the simulator,
 # synthesis, the router and the equivalence checker, and takes them from here.
 
-# Simulator. The test runner replaces {seed} and {top} in SIM_RUN_ARGS. Each
-# run builds and simulates on one thread, because the runner already fills the
-# cores with runs, and a second thread per run cost about 40 % more CPU time.
+# Simulator. The test runner replaces {seed}, {top} and {objdir} in SIM_RUN_ARGS.
+# Each run builds and simulates on one thread, because the runner already fills
+# the cores with runs, and a second thread per run cost about 40 % more CPU time.
+# Runs of one top and file set keep their build in {objdir}, a folder of the
+# runner's build folder, and a run checks its sources against it.
 SIM_CMD ?= poppy sim
-SIM_RUN_ARGS ?= --top {top} --seed {seed} -initreg random:{seed} --threads 1 --build-threads 1
+SIM_ARGS := --top {top} --seed {seed} -initreg random:{seed} --threads 1 --build-threads 1
+SIM_RUN_ARGS ?= $(SIM_ARGS) --cache {objdir}
+
+# A mutant's copy of the tree builds once, so it keeps no build, and its run ends
+# at the first error, because one error kills the mutant.
+MUTANT_SIM_RUN_ARGS ?= $(SIM_ARGS) --stop-after-errors 1
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net.
 # $(call ELAB_RUN,top,behavioural models of our own,file list)
