@@ -66,9 +66,14 @@ elab:
 	$(call ELAB_RUN,$(TOP),$(MACRO_MODELS),$(RTL_F))
 
 # TESTS
+# The longest runs start first, so that none of them is left running alone at the
+# end. perf_prefill, perf_tree_g8 and ring_index_wrap took about two minutes of
+# CPU time each, and the other perf tests up to one minute.
+TEST_FIRST ?= ^perf_prefill$$ ^perf_tree_g8$$ ^ring_index_wrap$$ ^perf_
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
-	  --build $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" --seeds-per-test $(SEEDS_PER_TEST)
+	  --build $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" --seeds-per-test $(SEEDS_PER_TEST) \
+	  --first $(foreach pattern,$(TEST_FIRST),'$(pattern)')
 
 # REFERENCE MODEL SELF-CHECKS
 test-model:
@@ -99,7 +104,7 @@ accuracy:
 MUTANT_WAIVED ?= M15 M09
 MUTANT_KNOWN ?=
 mutants:
-	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
+	$(PYTHON) scripts/mutants.py run --sim-cmd "$(SIM_CMD)" --sim-run-args "$(MUTANT_SIM_RUN_ARGS)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) --seeds-per-test $(SEEDS_PER_TEST) \
 	  --waived $(MUTANT_WAIVED) --known $(MUTANT_KNOWN)
 

@@ -185,11 +185,11 @@ def run_one(test, seed, args, built):
     header = []
 
     if args.build_cmd and not built.get((top, tuple(files))):
-        return label, False, "build failed", [], 0.0, 0.0
+        return label, False, "build failed", [], 0.0, (0.0, 0.0)
     try:
-        folder, gen_command, cpu = prepare_case(test, seed, args.build, args.generator)
+        folder, gen_command, case_cpu = prepare_case(test, seed, args.build, args.generator)
     except RuntimeError as error:
-        return label, False, str(error), [], time.time() - started, 0.0
+        return label, False, str(error), [], time.time() - started, (0.0, 0.0)
     if gen_command:
         header.append(f"# case: {gen_command}")
 
@@ -197,24 +197,26 @@ def run_one(test, seed, args, built):
         pre = expand(test["pre"], seed, args.build)
         header.append(f"# pre: {pre}")
         code, _, stderr, pre_cpu = run_command(pre, shell=True)
-        cpu += pre_cpu
+        case_cpu += pre_cpu
         if code != 0:
             detail = f"pre step failed: {stderr.strip()[-400:]}"
-            return label, False, detail, [], time.time() - started, cpu
+            return label, False, detail, [], time.time() - started, (case_cpu, 0.0)
 
     objdir = object_dir(args, top, files)
+    if "{objdir}" in args.sim_cmd + args.sim_run_args:
+        os.makedirs(objdir, exist_ok=True)
     command = shlex.split(args.sim_cmd.format(top=top, objdir=objdir))
-    command += shlex.split(args.sim_run_args.format(top=top, seed=seed))
+    command += shlex.split(args.sim_run_args.format(top=top, seed=seed, objdir=objdir))
     if not args.build_cmd:
         command += files
     if folder:
         command += [f"+case={folder}", f"+seed={seed}"]
     command += [expand(word, seed, args.build) for word in test["plusargs"]]
     header.append(f"# run: {shlex.join(command)}")
+    sim_cpu = 0.0
     try:
         code, stdout, stderr, sim_cpu = run_command(command, timeout=args.timeout)
         log = stdout + stderr
-        cpu += sim_cpu
     except OSError as error:
         log = f"error: simulator did not start: {error}\n"
         code = -1
@@ -228,7 +230,7 @@ def run_one(test, seed, args, built):
         if line.startswith("RESULT ") and line.split(None, 1)[1].split("=")[0] in SHOWN_RESULTS
     ]
     detail = "" if ok else first_error(log)
-    return label, ok, detail, results, time.time() - started, cpu
+    return label, ok, detail, results, time.time() - started, (case_cpu, sim_cpu)
 
 
 def build_all(runs, args):
@@ -271,6 +273,9 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--generator", default="dv/model/gen_case.py")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="regular expressions on test names whose runs start first, in"
+                        " this order")
     parser.add_argument("--seed", type=int, help="run every test with this seed only")
     parser.add_argument("--seeds-per-test", type=int, default=0,
                         help="run only the first N seeds of each test (0 runs them all)")
@@ -294,13 +299,24 @@ def main():
     runs = [(test, seed) for test in tests for seed in test["seeds"]]
     built = build_all(runs, args) if args.build_cmd else {}
 
+    # The long runs start first, so that none of them is left running alone at the
+    # end, and the results are still printed in the order of the list.
+    def rank(index):
+        name = runs[index][0]["name"]
+        matches = (position for position, pattern in enumerate(args.first)
+                   if re.search(pattern, name))
+        return next(matches, len(args.first))
+
+    order = sorted(range(len(runs)), key=rank)
     passed = failed = known_failed = 0
-    total_cpu = 0.0
+    total_cpu = case_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, seed, args, built) for test, seed in runs]
-        for (test, _), future in zip(runs, futures):
-            label, ok, detail, results, seconds, cpu = future.result()
+        futures = {index: pool.submit(run_one, *runs[index], args, built) for index in order}
+        for index, (test, _) in enumerate(runs):
+            label, ok, detail, results, seconds, (case_cpu, sim_cpu) = futures[index].result()
+            cpu = case_cpu + sim_cpu
             total_cpu += cpu
+            case_total += case_cpu
             name = test["name"]
             if ok:
                 passed += 1
@@ -312,7 +328,8 @@ def main():
             else:
                 failed += 1
                 status = "FAIL"
-            line = f"{status:5} {label} ({seconds:.0f} s, {cpu:.0f} s CPU)"
+            line = f"{status:5} {label} ({seconds:.0f} s, {cpu:.0f} s CPU"
+            line += f", {case_cpu:.0f} s of it for the case)" if case_cpu >= 0.5 else ")"
             if ok and results:
                 line += " " + " ".join(results)
             if detail:
@@ -321,7 +338,8 @@ def main():
 
     if known_failed:
         print(f"{known_failed} known issues failed")
-    print(f"{len(runs)} runs took {total_cpu / 60:.1f} minutes of CPU time")
+    print(f"{len(runs)} runs took {total_cpu / 60:.1f} minutes of CPU time, "
+          f"{case_total / 60:.1f} of them to write cases")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
