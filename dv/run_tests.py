@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import glob
+import hashlib
+import importlib.metadata
 import os
 import re
 import shlex
@@ -14,6 +17,10 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFAULT_FILES = "-f rtl/hh_top.f dv/models/fakeram7_64x256.v -f dv/tb/tb.f"
 TOP = "tb_top"
 UNIT_TOP = "tb"
+# Everything the case generator reads besides its options: the model, the script
+# of the function tables, and the include files and table modules it takes its
+# constants from.
+CASE_INPUTS = ("dv/model/*.py", "scripts/*.py", "rtl/include/*", "rtl/common/*")
 SHOWN_RESULTS = (
     "kv_cycles",
     "keys_per_cycle",
@@ -129,8 +136,29 @@ def object_dir(args, top, files):
     return os.path.join(args.build, "obj", key[-80:])
 
 
-def prepare_case(test, seed, build, generator):
-    """Return the case folder of one run, generating it when the test names a scenario."""
+def case_digest(generator, options):
+    """Hash of the generator, every file it reads or its options name, and the Python
+    it runs on."""
+    digest = hashlib.sha256(sys.version.encode() + sys.executable.encode())
+    for package in ("numpy", "ml_dtypes"):
+        try:
+            digest.update(f"{package} {importlib.metadata.version(package)}".encode())
+        except importlib.metadata.PackageNotFoundError:
+            digest.update(f"{package} none".encode())
+    paths = {generator}.union(*(glob.glob(pattern) for pattern in CASE_INPUTS))
+    paths.update(option for option in options if os.path.isfile(option))
+    for path in sorted(paths):
+        with open(path, "rb") as handle:
+            digest.update(path.encode() + b"\0" + handle.read())
+    return digest.hexdigest()
+
+
+def prepare_case(test, seed, build, generator, store=""):
+    """Return the case folder of one run, generating it when the test names a scenario.
+
+    A generated case is kept in the store under the hash of its scenario, seed,
+    options and the generator's inputs, and a later run with the same hash copies it.
+    """
     source = test["source"]
     if source.startswith("unit:"):
         return None, None, 0.0
@@ -144,18 +172,39 @@ def prepare_case(test, seed, build, generator):
     scenario = source[4:]
     out = os.path.join(build, "cases", f"{test['name']}_s{seed}")
     shutil.rmtree(out, ignore_errors=True)
-    command = [sys.executable, generator, "--out", out, "--seed", str(seed)]
+    options = ["--seed", str(seed)]
     for option in test["gen_args"]:
         key, _, value = expand(option, seed, build).partition("=")
-        command += [f"--{key}", value] if value else [f"--{key}"]
-    command.append(scenario)
-    code, _, stderr, cpu = run_command(command)
-    if code != 0:
-        raise RuntimeError(f"case generation failed: {stderr.strip()[-400:]}")
+        options += [f"--{key}", value] if value else [f"--{key}"]
+    options.append(scenario)
+    command = [sys.executable, generator, "--out", out] + options
+    if store:
+        inputs = case_digest(generator, options)
+        stored = os.path.join(store, hashlib.sha256(
+            (inputs + "\0" + "\0".join(options)).encode()).hexdigest())
+    cpu = 0.0
+    note = ""
+    if store and os.path.isdir(stored):
+        shutil.copytree(stored, out)
+        note = f" (copied from {stored})"
+    else:
+        code, _, stderr, cpu = run_command(command)
+        if code != 0:
+            raise RuntimeError(f"case generation failed: {stderr.strip()[-400:]}")
+        # A case is stored only when no input changed while it was written, and is
+        # renamed into place whole, so that a half-written case is never found.
+        if store and case_digest(generator, options) == inputs:
+            os.makedirs(store, exist_ok=True)
+            partial = tempfile.mkdtemp(dir=store, prefix="partial_")
+            shutil.copytree(out, partial, dirs_exist_ok=True)
+            try:
+                os.rename(partial, stored)
+            except OSError:
+                shutil.rmtree(partial, ignore_errors=True)
     folder = os.path.join(out, scenario)
     if not os.path.isdir(folder):
         folder = out
-    return folder, shlex.join(command), cpu
+    return folder, shlex.join(command) + note, cpu
 
 
 def first_error(log):
@@ -187,7 +236,8 @@ def run_one(test, seed, args, built):
     if args.build_cmd and not built.get((top, tuple(files))):
         return label, False, "build failed", [], 0.0, (0.0, 0.0)
     try:
-        folder, gen_command, case_cpu = prepare_case(test, seed, args.build, args.generator)
+        folder, gen_command, case_cpu = prepare_case(test, seed, args.build, args.generator,
+                                                       args.case_store)
     except RuntimeError as error:
         return label, False, str(error), [], time.time() - started, (0.0, 0.0)
     if gen_command:
@@ -272,6 +322,8 @@ def main():
     parser.add_argument("--tests", default="dv/tests/tests.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--generator", default="dv/model/gen_case.py")
+    parser.add_argument("--case-store", help="folder of generated cases kept for reuse (default:"
+                        " case-store beside the output folder, empty for none)")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--first", nargs="*", default=[],
                         help="regular expressions on test names whose runs start first, in"
@@ -285,6 +337,10 @@ def main():
 
     os.chdir(ROOT)
     args.build = os.path.abspath(args.build)
+    if args.case_store is None:
+        args.case_store = os.path.join(os.path.dirname(args.build), "case-store")
+    elif args.case_store:
+        args.case_store = os.path.abspath(args.case_store)
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
 
     tests = read_tests(args.tests)

@@ -186,7 +186,7 @@ def run_test(copy, test, args):
     build = os.path.join(copy, "build", "test")
     command = [sys.executable, "dv/run_tests.py", "--sim-cmd", args.sim_cmd,
                "--sim-run-args", args.sim_run_args, "--build", build,
-               "--only", f"^{test}$", "--known", os.devnull]
+               "--only", f"^{test}$", "--known", os.devnull, "--case-store", args.case_store]
     if args.seed is not None:
         command += ["--seed", str(args.seed)]
     elif args.seeds_per_test:
@@ -380,7 +380,12 @@ def main():
     run_parser.add_argument("--proof-timeout", type=int, default=600)
     run_parser.add_argument("--waived", nargs="*", default=[])
     run_parser.add_argument("--known", nargs="*", default=[])
+    # The copies share one store of generated cases, beside the output folder like
+    # the store of the test runs.
+    run_parser.add_argument("--case-store")
     args = parser.parse_args()
+    if args.command == "run" and args.case_store is None:
+        args.case_store = os.path.join(os.path.dirname(os.path.abspath(args.build)), "case-store")
     if args.command == "draw":
         draw(args)
         return 0

@@ -130,6 +130,10 @@ def main():
     parser.add_argument("--missed", action="store_true", help="list every point never reached")
     parser.add_argument("--run-args", default="+verilator+seed+{seed} +verilator+rand+reset+2",
                         help="options of every run; {seed} is replaced")
+    parser.add_argument("--case-store", default="",
+                        help="store of generated cases shared with the test runs (default: none)")
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="regular expressions on test names whose runs start first")
     args = parser.parse_args()
 
     os.chdir(ROOT)
@@ -172,9 +176,13 @@ def main():
             tests,
             "--jobs",
             str(args.jobs),
+            "--case-store",
+            args.case_store,
         ]
         if args.only:
             runner += ["--only", args.only]
+        if args.first:
+            runner += ["--first"] + args.first
         code = run(runner, os.path.join(build, "tests.log"))
         with open(os.path.join(build, "tests.log")) as handle:
             tail = handle.read().strip().splitlines()
