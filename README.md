@@ -116,8 +116,8 @@ These run outside CI. The tools each step uses are listed in
 | fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,327 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `shared_beat_errors`) |
 | line and branch coverage from a random initial state, and the 76 cover points | 90 % | 99.4 % lines, 98.7 % branches, 76 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
-| mutants | every row killed or proved, at most 2 waived | 41 rows: 32 killed, 7 proved equivalent (M24, M31, M39, M41 and M42 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 86 tests of `dv/tests/soak.txt` on new seed 202, on the RTL of this release before the last testbench and generator changes (release 1.0: 71 tests on seed 201; before the ports were registered: 47 tests on 5 to 40 new seeds each, 762 runs) | no failure | 85 passed, and `kvf_latency_drop` missed its own stimulus goal (known issues) | `make soak SOAK_SEEDS=202` |
+| mutants | every row killed or proved, at most 2 waived | 41 rows: 31 killed, 8 proved equivalent (M24, M31, M39, M41, M42 and M45 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| seed soak: the 86 tests of `dv/tests/soak.txt` on new seed 202, on the RTL of release 1.1 before the tree-path simplifications (release 1.0: 71 tests on seed 201; before the ports were registered: 47 tests on 5 to 40 new seeds each, 762 runs); `kvf_latency_drop` with its present stimulus on new seeds 202 to 215 | no failure | 85 passed, and `kvf_latency_drop` missed its own stimulus goal on seed 202 with its earlier stimulus; the present stimulus passed on all 14 seeds | `make soak SOAK_SEEDS=202`, `make soak SOAK_SEEDS=202-215 ONLY=kvf_latency_drop` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -128,14 +128,14 @@ seeds land within about half a percent.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 5,874,951 cells (824,307 registers), area 926,040 µm², worst setup slack +3 ps | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 5,943,364 cells (824,171 registers), area 928,995 µm², worst setup slack +4 ps | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
-| `hh_score` flat, 3,000 ps | 789,494 cells, worst setup slack 0 ps | `make synth` |
+| `hh_score` flat, 3,000 ps | 788,698 cells, worst setup slack +3 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 72 SRAM macros, 823,332 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +136.9 ps / +482.3 ps | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +64.2 ps / +13.1 ps | `make pnr` |
+| layout at 1 × 32 (whole engine, 72 SRAM macros, 820,132 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +118.0 ps / +484.1 ps | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +72.5 ps / +12.4 ps | `make pnr` |
 | routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
 | synthesized netlist against the RTL: the nine units, the reset synchronizer and the top's own logic, each alone | equivalent, all eleven proofs | `make pnr` (`make pnr-equiv-units`) |
 
@@ -164,11 +164,11 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 ## Known issues
 
 - The layout's hold margin is thin and its hold repair is heavy. BC hold is
-  met by 13.1 ps, and the runs of one design have moved by tens of
-  picoseconds between placements. WC setup is met by 136.9 ps, where the
+  met by 12.4 ps, and the runs of one design have moved by tens of
+  picoseconds between placements. WC setup is met by 118.0 ps, where the
   release-1.0 layout met it by 2.3 ps on the path from `axk_arready` through
-  the K port's AR slice. The clock tree's skew is 120.5 ps at WC, and hold
-  takes 196,811 buffers in three repairs, a quarter of the standard cells.
+  the K port's AR slice. The clock tree's skew is 156.4 ps at WC, and hold
+  takes 197,315 buffers in three repairs, a quarter of the standard cells.
   The repair after clock tree synthesis stops at its buffer limit, and the
   later repairs finish the work (`syn/pnr/README.rst`).
 - The K and V ports keep a port-mode gate in front of their registers
@@ -190,8 +190,8 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps by 3 ps and the
-  flat `hh_score` run by 0 ps, where equivalent builds moved by up to 60 ps.
+- Synthesis margins are thin. The engine run meets 3,000 ps by 4 ps and the
+  flat `hh_score` run by 3 ps, where equivalent builds moved by up to 60 ps.
   At the default effort the engine missed by 12 ps on a path in the merge
   unit's multiply-add that the tree-mask work did not change, so the engine
   is now synthesized at a higher effort (`tools/README.rst`).
@@ -218,16 +218,23 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   done report's valid flop in reset, which is read only with a busy flag that
   resets to 0. M09 holds one job's end for a cycle while another job's fault
   is reported, and no order, code or result changes.
-- In `kvf_latency_drop` only V beats return into slots whose earlier beat is
-  still unread, never K beats. The START-wait assertion of the entry gate is
-  rarely stressed in simulation. Its formal proof holds. On soak seed 202 no
-  beat at all returned into an unread slot while the latency was short, so the
-  test failed its own stimulus check (`make soak SOAK_SEEDS=202`). Its listed
-  seeds reach the case, but the stimulus does not on every seed.
-- In the gate-level runs, 2,904 register bits that synthesis turned into
+- The START-wait assertion of the entry gate is rarely stressed in
+  simulation: in the fetch unit's bench only `kvf_errors` makes a START wait
+  (four waits, the longest 19 cycles against the bound of 27). Its formal
+  proof holds.
+- `kvf_latency_drop` returns K beats into unread slots only with keys of 64
+  bytes, two to a beat. With keys of a whole beat the planner reserves a
+  burst's slots only after the gate has reached them, so a fast K beat cannot
+  overtake the gate. Its goal is a total over four latency drops (at least 24
+  K and 24 V returns), not a minimum per drop.
+- In the gate-level runs, 2,901 register bits that synthesis turned into
   constants start known rather than at X.
-- CI takes 34.5 minutes on eight cores against its aim of half an hour, and
-  its time on two cores is estimated, not measured (CI below).
+- CI's time on a machine with two cores is estimated from its CPU time, not
+  measured (CI below).
+- The store of generated cases keys each case on the files that the case
+  generator reads today (`dv/model`, `scripts`, `rtl/include` and
+  `rtl/common`). A generator that comes to read a file elsewhere needs its
+  folder added to the key, or a stale case could be copied.
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
 - `kv_stall_errors` holds RREADY low for long stretches after a read error,
@@ -259,32 +266,28 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   assertion `a_merge_job_qpos`, which checks a field of the job record that
   no output shows. Whether an output of `tree_parse_edges` changes with it was
   not checked.
-- A read of the tree-mask RTL found no functional fault, but it carries state
-  and logic that could be simpler. `hh_deq_tree` folds rows onto tokens again,
-  which `hh_seq` already does, and keeps a 64-bit mask of N and a word index
-  per slot where the tree size and the lane would do. `hh_score_tree` compares
-  every key with each row's own lower bound beside the pass's bounds, where
-  the row's bound could be loaded as its lower bound at START. `hh_seq`
-  copies the tree flag through its setup stages, zeroes the tree fields of
-  other jobs' pass records although every consumer gates them with the tree
-  bit, and its lint waiver on the job record also covers the nine zero bits
-  of the record address without saying so. `hh_score` places the tree check
-  two stages after the bank read by a local constant that nothing ties to
-  `hh_score_tree`. These are left for a later change, because each would need
-  the synthesis, the layout and their proofs again.
+- Loading a tree row's own lower bound at START relies on the row's bitmap
+  record being written before the pass's START reaches `hh_score`. The bound
+  assertion `a_tree_start_after_bitmaps` (`hh_deq_chk`) checks this, and like
+  the key check beside it skips jobs that are aborted or whose query or bitmap
+  read failed. The tie between `SCORE_TREE_LAT` and the stages of
+  `hh_score_tree` is checked by an assertion in simulation, not at build time.
 
 ## Release
 
 This is release 1.1. It adds tree masks for speculative decoding, the first
-item of the later work, to every feature of release 1.0. Synthesis of the
-shipped 8 × 128 engine meets 3.0 ns (`make synth`), the synthesized netlist
-leaves reset with its control outputs known and runs a decode job
-bit-exactly (`make gate`), and the layout at 1 × 32 routes every net with no
-router violation, meets setup and hold at WC and BC, and is proved equal to
-its RTL (`make pnr`). All three were run on the RTL of this release. The
-results are those of the tables above. No known issue is data corruption, a hang or a
-missing feature. Of the later work, rotary position embedding, block-scaled
-FP4 caches, soft-capping and ALiBi, and the backward pass are not built.
+item of the later work, to every feature of release 1.0, and the tree path of
+`hh_seq`, `hh_deq` and `hh_score` has since been simplified with its
+behaviour at the pins unchanged. Synthesis of the shipped 8 × 128 engine
+meets 3.0 ns (`make synth`), the synthesized netlist leaves reset with its
+control outputs known and runs a decode job bit-exactly (`make gate`), and
+the layout at 1 × 32 routes every net with no router violation, meets setup
+and hold at WC and BC, and is proved equal to its RTL (`make pnr`). All three
+were run on the RTL of this tree. The results are those of the tables above.
+No known issue is data corruption, a hang or a missing feature. Of the later
+work, rotary position embedding is being built and is not in this release,
+and block-scaled FP4 caches, soft-capping and ALiBi, and the backward pass are
+not built.
 
 ## CI
 
@@ -297,20 +300,31 @@ runs every seed of the list, `make ci CI_SEEDS_PER_TEST=0` does so in CI's
 order, and `make soak` runs the seeded tests on new seeds. Each simulation
 builds and runs on one thread, because the runner fills the cores with runs.
 
-In a clean clone with an empty HOME on an otherwise quiet eight-core machine,
-the final tree's `.ci/run` passed in 34.5 minutes of wall time (`make ci`
-alone, after the installs) and 175 minutes of CPU time.
+Every simulation of one top and file set shares one build of the simulator,
+and the runs whose cases are written by the model share those cases through a
+store keyed on the generator's inputs, so coverage and the mutants copy the
+cases that `make test` wrote. The longest runs start first.
+
+In a clean clone with an empty HOME on the eight-core machine of our
+development, `.ci/run` passed on this tree before its last document changes in
+18.7 minutes of wall time
+(the installs were already in the package cache) and 94 minutes of CPU time.
+In the first half of the run an equivalence proof of `make pnr` shared the
+machine on four threads, and the second half had it alone.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.9 minutes | 2.0 minutes |
-| `make test` (108 runs) | 12.5 minutes | 80.5 minutes |
-| `make accuracy` | 3.3 minutes | 13.9 minutes |
-| `make coverage` (Verilator build and 37 runs) | 7.4 minutes | 37.1 minutes |
-| `make formal` | 1.3 minutes | 4.5 minutes |
-| `make mutants` | 8.1 minutes | 37.1 minutes |
+| `make lint`, `make elab`, `make test-model` | 1.4 minutes | 1.5 minutes |
+| `make test` (108 runs) | 6.0 minutes | 47.0 minutes |
+| `make accuracy` | 1.9 minutes | 8.6 minutes |
+| `make coverage` (Verilator build and 37 runs) | 4.8 minutes | 22.1 minutes |
+| `make formal` | 0.8 minutes | 2.6 minutes |
+| `make mutants` | 3.5 minutes | 12.4 minutes |
 
-This misses the aim of half an hour. A machine with two cores should take
-about 90 minutes, half the CPU time, inside CI's limit of 120 minutes, but
-that was not measured. The coverage build compiles its evaluation code at
--O1, because its runs took seven times as long at -O0.
+The release before took 34.5 minutes and 175 minutes of CPU time on the same
+kind of machine, most of it in building the simulator once per run. A machine
+with two cores should take about 50 minutes, half the CPU time, well inside
+CI's limit of 120 minutes, but that was not measured. The coverage build
+compiles its evaluation code at -O1, because its runs took seven times as
+long at -O0, and at -O2 the compile of one of its files took seven times as
+long as at -O1.
