@@ -141,11 +141,11 @@ def scenario_tree_chain(seed):
     merge, over copies of the same data with the same queries."""
     case = tree_case(seed)
     pairs = []
-    used = set()
+    used = {}  # id to sequence, so that no id is reused while the scenario runs
 
     def pair(seq, size, node, smode=None, **options):
         own = clone_sequence(case, seq, smode) if id(seq) in used else seq
-        used.add(id(seq))
+        used[id(seq)] = seq
         tree = case.submit(tree_job(case, own, size, record, node, smode=smode, **options))
         copy = clone_sequence(case, seq, smode)
         opcode = options.pop("opcode", PREFILL)
