@@ -305,25 +305,23 @@ and the runs whose cases are written by the model share those cases through a
 store keyed on the generator's inputs, so coverage and the mutants copy the
 cases that `make test` wrote. The longest runs start first.
 
-In a clean clone with an empty HOME on the eight-core machine of our
-development, `.ci/run` passed on this tree before its last document changes in
-18.7 minutes of wall time
-(the installs were already in the package cache) and 94 minutes of CPU time.
-In the first half of the run an equivalence proof of `make pnr` shared the
-machine on four threads, and the second half had it alone.
+In a clean clone with an empty HOME on the otherwise quiet eight-core machine
+of our development, `.ci/run` passed on this tree before its last document
+change in 18.2 minutes of wall time (the installs were already in the package
+cache) and 88 minutes of CPU time.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.4 minutes | 1.5 minutes |
-| `make test` (108 runs) | 6.0 minutes | 47.0 minutes |
-| `make accuracy` | 1.9 minutes | 8.6 minutes |
-| `make coverage` (Verilator build and 37 runs) | 4.8 minutes | 22.1 minutes |
-| `make formal` | 0.8 minutes | 2.6 minutes |
-| `make mutants` | 3.5 minutes | 12.4 minutes |
+| `make lint`, `make elab`, `make test-model` | 1.3 minutes | 1.4 minutes |
+| `make test` (108 runs) | 5.1 minutes | 39.4 minutes |
+| `make accuracy` | 1.8 minutes | 8.4 minutes |
+| `make coverage` (Verilator build and 37 runs) | 4.7 minutes | 21.8 minutes |
+| `make formal` | 1.1 minutes | 3.2 minutes |
+| `make mutants` | 4.0 minutes | 13.8 minutes |
 
 The release before took 34.5 minutes and 175 minutes of CPU time on the same
 kind of machine, most of it in building the simulator once per run. A machine
-with two cores should take about 50 minutes, half the CPU time, well inside
+with two cores should take about 45 minutes, half the CPU time, well inside
 CI's limit of 120 minutes, but that was not measured. The coverage build
 compiles its evaluation code at -O1, because its runs took seven times as
 long at -O0, and at -O2 the compile of one of its files took seven times as
