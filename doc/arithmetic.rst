@@ -89,22 +89,37 @@ Element decode
   exact value. A non-finite code (BF16 exponent 255, FP8 S.1111.111) decodes
   by the same formula, and the element is flagged (see "Non-finite values").
 
+Key element
+  The products take each key element as it leaves ``hh_rope``: sign, a
+  magnitude of up to 16 bits and a two's-complement exponent of 10 bits
+  (``KEY_*`` in ``hh_arith.vh``). In a RoPE job the first R elements are
+  rotated as "Key rotation" defines. Every other element, and every element
+  of a job without RoPE, keeps its decoded sign, magnitude and exponent.
+
 Products
   The product of query element q_j and key element k_j has sign
-  sq_j XOR sk_j, magnitude pm_j = mag(q_j) · mag(k_j) (below 2^16) and
-  exponent pe_j = exp(q_j) + exp(k_j). It is exact.
+  sq_j XOR sk_j, magnitude pm_j = mag(q_j) · mag(k_j) and exponent
+  pe_j = exp(q_j) + exp(k_j). It is exact. pm_j is below 2^24, because the
+  query magnitude has 8 bits and the key magnitude up to 16. In a job without
+  RoPE the key magnitude has 8 bits and pm_j is below 2^16.
 
 Chunk sum
   A chunk is the first min(d, 128) elements of a key (d = 64 or 128), or
   elements 0 to 127 and 128 to 255 of a key at d = 256. Only products with
   pm_j ≠ 0 take part. With E = max pe_j over those products, each product is
-  aligned into a 32-bit window and truncated toward zero:
+  aligned into a 40-bit window, whose lowest bit is 2^(E − 16), and truncated
+  toward zero:
 
-  - A_j = floor(pm_j · 2^16 / 2^(E − pe_j)), which is 0 for E − pe_j ≥ 32
-  - S = Σ (−1)^(sq_j XOR sk_j) · A_j, an exact integer with abs(S) < 2^39
+  - A_j = floor(pm_j · 2^16 / 2^(E − pe_j)), below 2^40 and 0 for
+    E − pe_j ≥ 40
+  - S = Σ (−1)^(sq_j XOR sk_j) · A_j, an exact integer with abs(S) < 2^47
   - chunk value c = R32(S · 2^(E − 16))
 
-  A chunk with no nonzero product, or with S = 0, has c = +0.
+  A chunk with no nonzero product, or with S = 0, has c = +0. The window keeps
+  its 16 bits below the largest product exponent and is 8 bits wider at the
+  top than a 16-bit product needs. With every pm_j below 2^16, A_j is below
+  2^32 and 0 for E − pe_j ≥ 32, so a job without RoPE gets the same scores as
+  with a 32-bit window.
 
 Dot product
   dot = c_0 for d ≤ 128 and dot = R32(c_0 + c_1) for d = 256.
@@ -115,6 +130,133 @@ Score scale
   and 1.0 for a BF16 cache (mode 0). The score is s = R32(dot · sc). Scores of
   finite inputs therefore saturate at ±FP32_MAX and are never infinite. A row
   whose key is masked still gets a score, and the weight unit ignores it.
+
+Key rotation
+------------
+
+A RoPE job turns each pair of the first R key elements by the angle
+2π φ / 2^48 before the products are formed. The rotation works on the decoded
+elements (see "Element decode") and needs no multiplier: the pair is aligned
+into a fixed-point window, scaled once by the inverse of the rotator's gain,
+turned by 16 micro-rotations (CORDIC) and a quadrant fold, and each element
+leaves with a magnitude of up to 16 bits and an exponent of its own. The
+steps below define every bit of the result.
+
+Pairs
+  ROPE_MODE names the pairing and ROPE_DIM the rotated width R (d, d / 2 or
+  d / 4), as the interface specification states. Pair i, for i from 0 to
+  R / 2 − 1, is the element pair (x, y) below, counted over the whole key,
+  so elements 128 to 255 of a key at d = 256 lie in its second chunk:
+
+  ========================== ============== ==================
+  ROPE_MODE                  x              y
+  ========================== ============== ==================
+  1, interleaved pairs       element 2i     element 2i + 1
+  2, half pairs              element i      element i + R / 2
+  ========================== ============== ==================
+
+  Half pairs at d = 256 and R = 256 pair element i of the first chunk with
+  element i of the second.
+
+Phase
+  Pair i of a key at position p has the phase φ_i = (p · F_i) mod 2^48, where
+  F_i is bits 47:0 of word i of the job's frequency record and p is the key's
+  position as the interface specification defines it (Key rotation). φ_i is
+  exact, and only its bits 47:24 are used:
+
+  - q = (φ[47:46] + φ[45]) mod 4, the nearest quarter turn
+  - z_1 = φ[45:24] read as a 22-bit two's-complement integer, the rest of
+    the angle in units of 2^−24 of a turn, from −2^21 to 2^21 − 1 (one eighth
+    of a turn either way)
+
+  The angle is q quarter turns plus z_1 units, and bits 23:0 are dropped,
+  which is a truncation toward −∞ of the remainder.
+
+Alignment
+  Each element of the pair has a sign s, a magnitude m of up to 8 bits and an
+  exponent e. For m ≠ 0 let n(m) be the bit length of m (1 to 8) and
+  t = e + n(m) − 1 the exponent of its leading one. T is the larger t of the
+  pair's nonzero elements. Each element becomes the integer
+
+  - x_1 = (−1)^s · ((m · C) >> (T − e)), and 0 when m = 0
+
+  and y_1 likewise. T − e is at least n(m) − 1, so the shift is always to
+  the right, and an element 27 or more binades below T becomes 0. C is the
+  gain constant 450,251 = round(2^19 / K), where
+  K = Π (i = 1 to 16) sqrt(1 + 2^−2i) = 1.1644353 is the gain of the
+  micro-rotations. x_1 · 2^(T − 19) is the element's value times C / 2^19
+  (about 1 / K), truncated toward zero. The larger element of the pair gives
+  abs(x_1) from C to 2C − 1, so abs(x_1) and abs(y_1) are below 2^20. A zero
+  pair has x_1 = y_1 = 0 and any T.
+
+Micro-rotations
+  For i = 1 to 16, with d_i = +1 when z_i ≥ 0 and d_i = −1 otherwise:
+
+  - x_(i+1) = x_i − d_i · (y_i >> i)
+  - y_(i+1) = y_i + d_i · (x_i >> i)
+  - z_(i+1) = z_i − d_i · A_i
+
+  A_i = round(2^24 · atan(2^−i) / 2π) is the angle table:
+
+  === ========== === ========== === ========== === ==========
+  i   A_i        i   A_i        i   A_i        i   A_i
+  === ========== === ========== === ========== === ==========
+  1   1,238,021  5   83,416     9   5,215      13  326
+  2   654,136    6   41,718     10  2,608      14  163
+  3   332,050    7   20,860     11  1,304      15  81
+  4   166,669    8   10,430     12  652        16  41
+  === ========== === ========== === ========== === ==========
+
+  Every value is a 22-bit two's-complement integer and none overflows:
+  abs(x_i) and abs(y_i) stay below 2^21 and abs(z_i) at most 2^21. The
+  steps start at i = 1, because the quadrant fold leaves at most an eighth of
+  a turn, and A_1 to A_16 sum to more than that.
+
+Quadrant fold
+  The pair (u, v) = (x_17, y_17) is turned by q quarter turns:
+
+  === =========================
+  q   result (u', v')
+  === =========================
+  0   (u, v)
+  1   (−v, u)
+  2   (−u, −v)
+  3   (v, −u)
+  === =========================
+
+Rotated element
+  u' becomes the rotated x and v' the rotated y. Each value w leaves as
+
+  - magnitude (abs(w) + 2^4) >> 5, below 2^15.5, so it fits the 16 bits of
+    ``KEY_MAG_W``
+  - sign 1 when w < 0
+  - exponent T − 14
+
+  A magnitude of 0 leaves as sign 0 and exponent 0, so a zero pair stays
+  zero. T lies from −133 to 128 (the largest BF16 code, exponent 255, gives
+  121 + 7), and the exponent from −147 to 114, inside the 10 bits of
+  ``KEY_EXP_W``.
+
+Elements past R
+  Elements R to d − 1 of a RoPE job, and every element of a job without
+  RoPE, leave exactly as they were decoded: the same sign, the magnitude
+  zero-extended and the exponent sign-extended, so their value is unchanged.
+  The per-key scale is never touched by the rotation.
+
+Non-finite keys
+  ``hh_deq`` flags a key from its decoded elements and scales before the
+  rotation, as for any job, and the rotation raises no flag of its own. The
+  elements of a flagged key are rotated by the same steps (a non-finite code
+  decodes to a finite sign, magnitude and exponent), so their rotated values
+  are defined. They never reach a result: every row that attends the key is
+  poisoned, and a row that does not attend it holds its state (case 2 of the
+  key update) whatever the score.
+
+Constants
+  ``scripts/gen_rope_table.py`` writes the angle table and C into
+  ``hh_rope_rom``, and checks the bounds above: the convergence of the
+  micro-rotations, the word widths and the output range. The model reads
+  the committed constants back through the same script (``committed_table``).
 
 Weights
 -------
@@ -362,6 +504,28 @@ the tables are those that ``scripts/gen_pwl_tables.py`` prints.
 - Dot product. Each truncated product loses less than 2^(E − 16), so a chunk
   loses less than 2^(E − 9), which is at most 2^−16 of its largest product
   when the query is normal. R32 adds 2^−24 relative.
+- Rotation. A rotated element differs from the float64 rotation of the same
+  decoded pair at the angle 2π φ / 2^48 by less than 2^−13.1 of the larger
+  abs element M of its pair. That is the sum of three bounds: the
+  truncations of the alignment and of the 16 steps, below 28 units of
+  2^(T − 19) after their growth through the later steps (2^−14.2 M), the
+  residual angle, at most 45 units of 2^−24 of a turn for every z_1 with the
+  table's rounding, plus the dropped phase bits, times abs((x, y)) ≤
+  sqrt(2) M (2^−15.3 M), and the output rounding, half of 2^(T − 14)
+  (2^−15 M). The gain C / 2^19 · K is 1 + 3.4e−7. Over 10^6 random pairs of
+  the three formats, with random phases and quadrant edges, the largest
+  error was 2^−14.1 M, the rms error 2^−16.1 M and the mean below 2^−24 M.
+  Under the pair bound of the domain below, a rotated element therefore
+  moves its product by less than 2^−9.1 of a score unit, 2^−12.1 rms. The
+  errors of different pairs have no bias and no common cause, so over a key
+  they add as a random walk: with every pair of a key at the bound, the
+  score errs by 2^−12.1 · sqrt(R) rms, 2^−9.1 at R = 64 and 2^−8.1 at
+  R = 256. The line stays near 2^−12 of a score unit while the squares of
+  abs(q_j) · M_j · sc over the rotated elements of a key sum to at most 2^8.
+  The accuracy sweep's random data reaches 2^7.6 over 16K contexts and 2^8.1
+  in one 4K FP8 run at spread 40, so the margin there is small. These were
+  one-off runs outside the make targets, with a float64 rotation of the
+  pairs that the steps above produced.
 - Score difference. R32 of D and X(D) add at most 2^−18 to x while
   abs(D) < 128. Sterbenz's lemma makes D exact for nearby scores, which is the
   common case in a long flat context.
@@ -420,6 +584,9 @@ random data lands well below 2^−12, inside the following domain:
 - abs(s) ≤ 2^12, so that R32 of a score loses at most 2^−12 of a score unit
 - the largest abs(q_j k_j) · sc of a chunk at most 2^4, so that the window
   loses at most 2^−12 of a score unit
+- in a RoPE job, abs(q_j) times the larger abs element of k_j's pair times sc
+  at most 2^4 for every rotated element j, so that the rotation moves a
+  product by less than 2^−9.1 of a score unit (see "Rotation" above)
 - V scales of at least 2^−97 (see "Output update" above)
 
 The figures do not hold outside it, and the loss there is not bounded by the

@@ -9,7 +9,9 @@ arithmetic notes change the plan in places, so they were reviewed the same way
 F-2 while the ring registers were specified in full, and F-3 and F-4 by the
 layout. The tree-mask extension was reviewed before design work by a reader
 of the requirements, the plan and our interface specification (TM-1 and
-TM-2). Each row gives the failing case, its severity, the fix or the reason
+TM-2), and the key-rotation extension by a reader of the requirements, the
+plan and our interface, architecture and arithmetic notes (RP-1 to RP-3).
+Each row gives the failing case, its severity, the fix or the reason
 for none, and the test or run that covers it. The status column says whether that test
 exists and passes in the current tree; the known-issues list in the README
 carries every row that is not yet covered.
@@ -356,3 +358,57 @@ carries every row that is not yet covered.
        cycles), and the testbench's read-once check, which lists those pages
        for every tree job in every test
      - passes
+   * - RP-1
+     - RoPE decode job A, then decode job B without RoPE, ROPE_LAT = 20.
+       After A's ``out_release`` in cycle c the gate sends JOB_END(A) on the
+       long path and, a cycle later, START(B) and B's keys on the short path.
+       At c + 21 JOB_END(A) and B's key 18 leave ``hh_rope`` in the same
+       cycle of a valid-only stream. One of them is lost, and every later
+       completion waits. A bank counter that sees only RoPE passes also
+       drifts, so pass 2 is rotated with pass 0's frequencies.
+     - high
+     - Only the items from a pass's START to its END take the pass's path.
+       JOB_END and every other item take the short path. The gate waits for
+       ``out_release`` after every END, so the datapath is empty whenever the
+       path changes. The bypass is a mux inside ``hh_rope``, which sees every
+       item and counts its banks from every START.
+     - ``rope_alternate`` (RoPE and plain decode, prefill, tree and partition
+       jobs back to back at short latency without backpressure, with rejected
+       RoPE descriptors and merges between them, bit-exact against the
+       model), ``rope_unit_alternate`` (the ``hh_rope`` unit testbench), the
+       bound checker ``hh_rope_chk`` in every top-level test (no two items
+       leave in one cycle, and the bank follows the query bank) and the proof
+       ``rope/hh_rope_path`` of ``make formal``
+     - passes
+   * - RP-2
+     - Decode, d = 128, FP8, R = d / 2, scales 1.0, only element 64 nonzero:
+       q = 1.0, key 0 = 4.0, key 1 = 0, V = +1 and -1. With the rotator's
+       gain folded into the per-key scale, element 64, which is never
+       rotated, gives tanh(1.215) = 0.838 against tanh(2) = 0.964, an error
+       of 2^-3.
+     - medium
+     - The gain is compensated inside ``hh_rope`` (the constant C of the
+       arithmetic note's key rotation). Elements past R leave exactly as
+       they came, and the per-key scale is untouched.
+     - ``rope_partial`` (that case in both pair styles, and partial-rotary
+       jobs at R = d / 2 and d / 4 in both pair styles at d = 64, 128 and
+       256, bit-exact against the model, and the generator holds every
+       expected output within 2^-7 of float64 attention with float64
+       rotation)
+     - passes
+   * - RP-3
+     - BF16, interleaved pairs, 1 rad per position. Query pair 0 is
+       (2^-20, 2^20) and key 0's pair 0 is (1.0, 2^-20). Aligned to the
+       larger element, the small one falls out of the window, and the score
+       is off by 1 against a float64 result of 1 + 2^-20, while every
+       earlier domain condition holds.
+     - low
+     - The arithmetic note's domain gains a per-pair bound (abs(q_j) times
+       the larger abs element of k_j's pair times sc at most 2^4), and the
+       accuracy budget a rotation line inside it. Outside the bound the
+       error is reported and listed among the known issues.
+     - ``make accuracy``, RoPE part (a one-row case just inside the pair
+       bound, held to the target, and the case above, reported)
+     - passes inside the bound (5.39e-5 of the largest abs(V)). Outside it
+       the error is 0.462 (output -0.000002 against -0.462 in float64), a
+       known issue in the README.

@@ -57,9 +57,9 @@ K, V   0 to 31, each ID on one burst at a     32 bursts per port
        interleave
 M      0 descriptors and completions,         any number per ID, in order per
        1 block tables, 2 queries, scale       ID as AXI requires
-       tables and tree-mask records,
-       3 partial states and outputs,
-       4 per-token scales
+       tables, tree-mask records and
+       frequency records, 3 partial states
+       and outputs, 4 per-token scales
 ====== ====================================== =================================
 
 The engine keeps RREADY high on the K and V ports except while its reorder
@@ -101,7 +101,7 @@ Otherwise the write is ignored and answered SLVERR.
 offset name               access reset        description
 ====== ================== ====== ============ ====================================
 0x000  ID                 RO     0x48484154   "HHAT"
-0x004  VERSION            RO     0x00010001   major 1, minor 1
+0x004  VERSION            RO     0x00010002   major 1, minor 2
 0x008  CTRL               RW     0            bit 0 ENABLE, bit 1 QUIESCE
 0x00C  STATUS             RO     0x00000005   engine state (see below)
 0x010  IRQ_STATUS         W1C    0            interrupt causes
@@ -146,6 +146,8 @@ offset name               access reset        description
                                               error, wraps
 0x0C0  JOBS_DONE          RO     0            completion entries written, wraps
 0x0C4  JOBS_FAILED        RO     0            entries written with the error bit
+0x0C8  ROPE_BASE_LO       RW     0            frequency table base [31:0], idle only
+0x0CC  ROPE_BASE_HI       RW     0            frequency table base [47:32], idle only
 ====== ================== ====== ============ ====================================
 
 Bits that a register does not define read as zero and ignore writes. They
@@ -154,9 +156,10 @@ of DRING_SIZE and CRING_SIZE, the bits of CTRL, STATUS, IRQ_STATUS and
 IRQ_ENABLE outside their named fields, and the low bits of a base or stride
 register below its alignment. A write of 16 to a size register thus sets the
 size to 0. The base registers must be aligned (descriptor ring 64 bytes,
-completion ring 32 bytes, pools, scale arrays and the tree-mask table 4 KB), PAGE_STRIDE is a
-multiple of 4 KB and SCALE_STRIDE a multiple of 256. The engine holds these
-rules itself by reading the low bits as zero.
+completion ring 32 bytes, pools, scale arrays, the tree-mask table and the
+frequency table 4 KB), PAGE_STRIDE is a multiple of 4 KB and SCALE_STRIDE a
+multiple of 256. The engine holds these rules itself by reading the low bits as
+zero.
 
 STATUS:
 
@@ -258,9 +261,12 @@ word   bits    field        meaning
 0      30:24   KV_HEADS     KV heads of the job, 1 to 64
 0      31      reserved     zero
 1      23:0    LENGTH       sequence length in tokens
-1      31:24   reserved     zero
+1      25:24   ROPE_MODE    key rotation: 0 none, 1 interleaved pairs, 2 half
+                            pairs
+1      27:26   ROPE_DIM     rotated width R: 0 R = d, 1 R = d / 2, 2 R = d / 4
+1      31:28   reserved     zero
 2      23:0    QPOS         position of the first query token (prefill)
-2      31:24   reserved     zero
+2      31:24   ROPE_INDEX   frequency record of a RoPE job
 3      23:0    WINDOW       sliding window in tokens, 0 is none
 3      31:24   reserved     zero
 4      15:0    PART_PAGES   partition size in block-table entries
@@ -289,13 +295,19 @@ decode      all but QPOS, TREE_INDEX and the partition fields, T = 1
 prefill     all but the partition fields
 partition   all but QPOS and TREE_INDEX, T = 1, or all fields for a tree job
 merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
-            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE. DTYPE, SCALE_MODE,
-            PAGE_SIZE, LENGTH, QPOS, WINDOW, PART_PAGES, SM_SCALE, KV_FIRST,
-            TREE_INDEX, Q_ADDR and BT_ADDR are ignored and not checked.
+            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE, ROPE_MODE. DTYPE,
+            SCALE_MODE, PAGE_SIZE, LENGTH, QPOS, WINDOW, PART_PAGES, SM_SCALE,
+            KV_FIRST, TREE_INDEX, ROPE_DIM, ROPE_INDEX, Q_ADDR and BT_ADDR are
+            ignored and not checked.
 =========== ====================================================================
 
 A tree job is a prefill or partition job with TREE_SIZE not 0. TREE_INDEX is
 used only by a tree job and is otherwise ignored and not checked.
+
+A RoPE job is a decode, prefill or partition job with ROPE_MODE 1 or 2, tree
+jobs included. ROPE_DIM and ROPE_INDEX are used only by a RoPE job and are
+otherwise ignored and not checked. A merge job reads no key, so its ROPE_MODE
+must be 0.
 
 AUX_ADDR of a decode, prefill or partition job is used only with SCALE_MODE 1.
 Otherwise it is ignored and not checked.
@@ -351,21 +363,30 @@ sub  name                the descriptor is rejected when
 21   TREE_WINDOW         a tree job's WINDOW is 1 to 64
 22   TREE_RANGE          a tree job's record ends at or above 2^48, that is
                          MASK_BASE + 512 x (TREE_INDEX + 1) is above 2^48
+23   ROPE_MODE           ROPE_MODE is 3
+24   ROPE_DIM            a RoPE job's ROPE_DIM is 3
+25   ROPE_JOB            ROPE_MODE is not 0 on a merge job
+26   ROPE_RANGE          a RoPE job's frequency record ends at or above 2^48,
+                         that is ROPE_BASE + 1024 x (ROPE_INDEX + 1) is above
+                         2^48
 ==== =================== ========================================================
 
 Element bytes are 2 for BF16 and 1 for FP8 and INT8. Checks 14 and 15 do not
 apply to merge jobs. A check on an ignored field is skipped.
 
-Check 13 takes these regions, each from its base address, with R = KV_HEADS x
-T x G rows and P = (PART_FIRST + PART_COUNT) x KV_HEADS x 8 partial-state
-records:
+Checks 24 and 26 apply only to RoPE jobs. A merge job with ROPE_MODE 1 or 2
+therefore fails check 25 whatever its ROPE_DIM and ROPE_INDEX hold. The sum of
+check 26 is below 2^48 + 2^18 and is compared without a wrap.
+
+Check 13 takes these regions, each from its base address, with P =
+(PART_FIRST + PART_COUNT) x KV_HEADS x 8 partial-state records:
 
 ============ ================================== ==============================
 address      used by                            bytes
 ============ ================================== ==============================
 BT_ADDR      decode, prefill, partition         4 x ceil(LENGTH / page size)
-Q_ADDR       decode, prefill, partition         R x 2 d
-OUT_ADDR     decode, prefill, merge             R x 2 d
+Q_ADDR       decode, prefill, partition         KV_HEADS x T x G x 2 d
+OUT_ADDR     decode, prefill, merge             KV_HEADS x T x G x 2 d
 OUT_ADDR     partition                          P x (32 + 4 d)
 AUX_ADDR     merge                              P x (32 + 4 d)
 AUX_ADDR     SCALE_MODE 1                       512
@@ -407,6 +428,7 @@ code name             cause
 0x09 OUT_WRITE        an output or partial-state write was answered with an error
 0x0A WATCHDOG         the job ran past WDOG_LIMIT
 0x0B MASK_READ        a tree-mask record read was answered with an error
+0x0C ROPE_READ        a frequency-record read was answered with an error
 ==== ================ ==============================================================
 
 A job keeps the first code it gets. When faults of one job are detected in the
@@ -461,8 +483,19 @@ Tree-mask records
   at MASK_BASE + 512 i. A tree job uses record TREE_INDEX. Node n's bitmap (n
   from 0 to 63) is the little-endian 64-bit word at byte 8 n of the record.
   Bit m set means that node n attends tree token m. Bits at or above the job's
-  TREE_SIZE are ignored, and so are the words of nodes that no row of the job
-  holds.
+  TREE_SIZE are ignored, and so are the words of nodes at or above TREE_SIZE.
+  A RoPE tree job takes the position of every tree token from its node's word
+  (see Key rotation). Any other tree job ignores the words of nodes that no row
+  of the job holds.
+
+Frequency records
+  The frequency table at ROPE_BASE holds records of 1,024 bytes, and record i
+  is at ROPE_BASE + 1024 i. A RoPE job uses record ROPE_INDEX. Pair i's word
+  (i from 0 to 127) is the little-endian 64-bit word at byte 8 i of the
+  record. Its bits 47:0 hold F_i, the phase step of the pair per position, as
+  an unsigned count of 2^-48 turns, and bits 63:48 are ignored. A job with
+  rotated width R uses words 0 to R / 2 - 1, all 128 of them only at d = 256
+  and R = d.
 
 Rows, positions and masks
 -------------------------
@@ -550,7 +583,66 @@ reads the bitmap words of its T nodes, bytes MASK_BASE + 512 x TREE_INDEX + 8
 x (QPOS - PREFIX) to that address + 8 T - 1, as one burst of the 32-byte beats
 that hold them (one to three beats) on ID 2. The burst never crosses a 4 KB
 boundary, because the record is 512-byte aligned. Its order against the
-pass's query and scale-table reads is not specified. A tree pass with no key reads no bitmap.
+pass's query and scale-table reads is not specified. A tree pass with no key
+reads no bitmap. A RoPE tree pass reads the words of all N nodes instead (see
+Key rotation).
+
+Key rotation
+------------
+
+A RoPE job applies rotary position embedding to its keys as they load. Every
+key is rotated at its own position with the frequencies of the job's record
+before its scores are taken. The host writes the queries already rotated, with
+the same record and formula, and the engine reads them as they are. V is not
+rotated.
+
+The first R elements of a key are rotated as R / 2 pairs, and the elements from
+R to d - 1 pass unchanged. Pair i, for i from 0 to R / 2 - 1, is made of these
+two elements:
+
+========= ====================== ====================
+ROPE_MODE first element x        second element y
+========= ====================== ====================
+1         2 i                    2 i + 1
+2         i                      i + R / 2
+========= ====================== ====================
+
+A key at position p turns pair i by the phase (p x F_i) mod 2^48, in units of
+2^-48 of a turn, where F_i is bits 47:0 of word i of the job's frequency
+record. The pair (x, y) becomes (x cos - y sin, x sin + y cos) at that angle.
+The phase is exact for every key, whatever key came before it in the pass, and
+the arithmetic specification defines the rotation bit for bit.
+
+Key j sits at p = j, its absolute position in the sequence, in every pass,
+partition and window, so a merge job combines the partial states of RoPE
+partitions as it combines any others. In a tree job this holds for the prefix
+keys (j < PREFIX). Tree key j = PREFIX + m sits at the depth of node m
+instead, p = PREFIX + c_m - 1, where c_m is the number of set bits below N of
+node m's bitmap, or 1 when none is set (the count that gives a row its own
+lower bound). In a chain tree c_m = m + 1, so every key sits at p = j and the
+job rotates its keys exactly as the prefill job with the same QPOS. A tree
+key's position is at most LENGTH - 1, so every position lies from 0 to
+2^24 - 2.
+
+The host rotates each query at the position that its token has as a key, so
+that a score depends on the distance between query and key. This is
+LENGTH - 1 for decode jobs and for partition jobs that are not tree jobs,
+QPOS + t for token t of a prefill job, and PREFIX + c_n - 1 for token t of a
+tree job, where n = c + t is its node.
+
+A key is flagged as non-finite from its elements before rotation, and the
+rotation raises no flag of its own. A pair of zeros stays zero.
+
+Every pass of a RoPE job with at least one key reads the first R / 2 words of
+the job's record, bytes ROPE_BASE + 1024 x ROPE_INDEX to that address +
+4 R - 1, as one burst of R / 8 beats of 32 bytes (2 to 32) on ID 2. The burst
+never crosses a 4 KB boundary, because the record is 1,024-byte aligned. A
+RoPE tree pass with at least one key reads the bitmap words of all N nodes,
+bytes MASK_BASE + 512 x TREE_INDEX to that address + 8 N - 1, as one burst of
+ceil(N / 4) beats (1 to 16) on ID 2, in place of the words of its T nodes,
+because it takes the positions of its tree keys from them. A pass with no key
+reads neither burst. The order of these bursts against the pass's other M
+reads is given under Requests that meet.
 
 Results
 -------
@@ -672,14 +764,16 @@ a job reads what an earlier job  the value read is not specified, unless the
 in flight writes                 later job is fenced
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
-query or scale-table read and    the order of the reads is not specified, so
-tree-mask read of one pass, both the completion carries Q_READ or MASK_READ,
-answered with an error           whichever error is seen first
-software writes a tree-mask      the value read is not specified, because every
-record while a job that uses it  pass of the job reads the record, so software
-is in flight                     writes it before the HEAD write that covers
-                                 the job and keeps it until the job's
-                                 completion entry
+query and scale-table reads,     issued in an order that is not specified
+bitmap burst and frequency burst
+of one pass
+two of those reads answered with the completion carries Q_READ, MASK_READ or
+an error                         ROPE_READ, whichever error is seen first
+software writes a tree-mask or   the words read, and so the job's outputs, are
+frequency record while a job     not specified. Every pass of the job reads the
+that uses it is in flight        record, so software writes it before the HEAD
+                                 write that covers the job and keeps it until
+                                 the job's completion entry.
 register write to an idle-only   ignored, SLVERR
 register while not idle
 AXI-Lite read and write in one   both complete, and the read returns the value

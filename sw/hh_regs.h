@@ -43,10 +43,12 @@
 #define HH_REG_CWERR_COUNT    0x0BCu
 #define HH_REG_JOBS_DONE      0x0C0u
 #define HH_REG_JOBS_FAILED    0x0C4u
+#define HH_REG_ROPE_BASE_LO   0x0C8u
+#define HH_REG_ROPE_BASE_HI   0x0CCu
 
 /* RESET VALUES */
 #define HH_ID_RESET             0x48484154u
-#define HH_VERSION_RESET        0x00010001u
+#define HH_VERSION_RESET        0x00010002u
 #define HH_CTRL_RESET           0x00000000u
 #define HH_STATUS_RESET         0x00000005u /* IDLE and QUIET */
 #define HH_IRQ_STATUS_RESET     0x00000000u
@@ -84,10 +86,12 @@
 #define HH_CWERR_COUNT_RESET    0x00000000u
 #define HH_JOBS_DONE_RESET      0x00000000u
 #define HH_JOBS_FAILED_RESET    0x00000000u
+#define HH_ROPE_BASE_LO_RESET   0x00000000u
+#define HH_ROPE_BASE_HI_RESET   0x00000000u
 #define HH_QUIET_CYCLES         4096u /* STATUS.QUIET after reset */
 
 #define HH_ID_VALUE      0x48484154u /* "HHAT" */
-#define HH_VERSION_VALUE 0x00010001u
+#define HH_VERSION_VALUE 0x00010002u
 
 /* CTRL */
 #define HH_CTRL_ENABLE  (1u << 0)
@@ -126,6 +130,7 @@
 #define HH_PAGE_STRIDE_ALIGN  4096u
 #define HH_SCALE_STRIDE_ALIGN 256u
 #define HH_MASK_ALIGN         4096u
+#define HH_ROPE_ALIGN         4096u
 
 /* DESCRIPTOR */
 #define HH_DESC_BYTES 64u
@@ -152,10 +157,17 @@
 #define HH_D0_RESERVED_MASK    0x8000E000u
 
 /* words 1 to 3 */
-#define HH_D1_LENGTH_MASK   0x00FFFFFFu
-#define HH_D2_QPOS_MASK     0x00FFFFFFu
-#define HH_D3_WINDOW_MASK   0x00FFFFFFu
-#define HH_D123_RESERVED_MASK 0xFF000000u
+#define HH_D1_LENGTH_MASK      0x00FFFFFFu
+#define HH_D1_ROPE_MODE_SHIFT  24
+#define HH_D1_ROPE_MODE_MASK   (0x3u << HH_D1_ROPE_MODE_SHIFT)
+#define HH_D1_ROPE_DIM_SHIFT   26
+#define HH_D1_ROPE_DIM_MASK    (0x3u << HH_D1_ROPE_DIM_SHIFT)
+#define HH_D1_RESERVED_MASK    0xF0000000u
+#define HH_D2_QPOS_MASK        0x00FFFFFFu
+#define HH_D2_ROPE_INDEX_SHIFT 24
+#define HH_D2_ROPE_INDEX_MASK  (0xFFu << HH_D2_ROPE_INDEX_SHIFT)
+#define HH_D3_WINDOW_MASK      0x00FFFFFFu
+#define HH_D3_RESERVED_MASK    0xFF000000u
 
 /* words 4 and 5 */
 #define HH_D4_PART_PAGES_SHIFT 0
@@ -197,6 +209,14 @@
 #define HH_PAGE_SIZE_32 1u
 #define HH_PAGE_SIZE_64 2u
 
+#define HH_ROPE_NONE        0u
+#define HH_ROPE_INTERLEAVED 1u /* pairs (2i, 2i + 1) */
+#define HH_ROPE_HALF        2u /* pairs (i, i + R/2) */
+
+#define HH_ROPE_DIM_FULL    0u /* R = d */
+#define HH_ROPE_DIM_HALF    1u /* R = d/2 */
+#define HH_ROPE_DIM_QUARTER 2u /* R = d/4 */
+
 /* Address alignment in the descriptor. */
 #define HH_BT_ALIGN        32u
 #define HH_AUX_ALIGN       32u
@@ -206,8 +226,8 @@
 
 struct hh_desc {
   uint32_t word0;
-  uint32_t length;
-  uint32_t qpos;
+  uint32_t length;    /* LENGTH [23:0], ROPE_MODE [25:24], ROPE_DIM [27:26] */
+  uint32_t qpos;      /* QPOS [23:0], ROPE_INDEX [31:24] */
   uint32_t window;
   uint32_t part;      /* PART_PAGES [15:0], PART_COUNT [31:16] */
   uint32_t part_tag;  /* PART_FIRST [15:0], USER_TAG [31:16] */
@@ -250,6 +270,7 @@ struct hh_cmpl {
 #define HH_ERR_OUT_WRITE      0x09u
 #define HH_ERR_WATCHDOG       0x0Au
 #define HH_ERR_MASK_READ      0x0Bu
+#define HH_ERR_ROPE_READ      0x0Cu
 
 /* Parse checks, in the order they are applied. */
 #define HH_MAL_NONE          0u
@@ -275,6 +296,10 @@ struct hh_cmpl {
 #define HH_MAL_TREE_POSITION 20u
 #define HH_MAL_TREE_WINDOW   21u
 #define HH_MAL_TREE_RANGE    22u
+#define HH_MAL_ROPE_MODE     23u
+#define HH_MAL_ROPE_DIM      24u
+#define HH_MAL_ROPE_JOB      25u
+#define HH_MAL_ROPE_RANGE    26u
 
 /* PARTIAL-STATE RECORD */
 #define HH_PSTATE_HEADER_BYTES 32u
@@ -287,5 +312,11 @@ struct hh_cmpl {
 #define HH_MASK_REC_BYTES   512u
 #define HH_MASK_WORD_BYTES  8u  /* one node's bitmap */
 #define HH_MASK_REC_ADDR(base, index) ((uint64_t)(base) + HH_MASK_REC_BYTES * (uint64_t)(index))
+
+/* FREQUENCY RECORD */
+#define HH_ROPE_REC_BYTES  1024u
+#define HH_ROPE_WORD_BYTES 8u /* one pair's phase step */
+#define HH_ROPE_STEP_MASK  0x0000FFFFFFFFFFFFull /* F_i in 2^-48 turns */
+#define HH_ROPE_REC_ADDR(base, index) ((uint64_t)(base) + HH_ROPE_REC_BYTES * (uint64_t)(index))
 
 #endif

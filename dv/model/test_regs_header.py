@@ -158,3 +158,84 @@ def test_register_fields(macros, table):
                 and not _RESET_MACRO.match(name):
             problems.append(f"{name} names no field of the table")
     assert not problems, "\n".join(problems)
+
+
+def spec_table(first_header, holding):
+    """Rows of the one interface table whose header starts with first_header and whose
+    rows name holding in some column."""
+    lines = hh_regmap.SPEC.read_text().splitlines()
+    found = [rows for _, header, rows in hh_regmap.simple_tables(lines)
+             if header[:len(first_header)] == first_header
+             and any(holding in row for row in rows)]
+    assert len(found) == 1, f"interface.rst: no single table with {holding} under {first_header}"
+    return found[0]
+
+
+def named_codes(macros, prefix, rows, base):
+    """Problems of the code macros against a table of (code, name) rows."""
+    problems = []
+    named = set()
+    for row in rows:
+        name = prefix + row[1]
+        named.add(name)
+        if name not in macros:
+            problems.append(f"header lacks {name}")
+        elif macros[name] != int(row[0], base):
+            problems.append(f"{name} is {macros[name]}, the table gives {row[0]}")
+    for name in macros:
+        if name.startswith(prefix) and name != prefix + "NONE" and name not in named:
+            problems.append(f"{name} names no row of the table")
+    return problems
+
+
+def test_error_codes(macros):
+    problems = named_codes(macros, "HH_ERR_", spec_table(["code", "name"], "DESC_READ"), 16)
+    assert not problems, "\n".join(problems)
+
+
+def test_parse_checks(macros):
+    problems = named_codes(macros, "HH_MAL_", spec_table(["sub", "name"], "OPCODE"), 10)
+    assert not problems, "\n".join(problems)
+
+
+@pytest.mark.parametrize("letter, holding", [("D", "OPCODE"), ("C", "SUBCODE")])
+def test_entry_fields(macros, letter, holding):
+    """Fields of the descriptor and completion words 0 to 7 that the header names. A
+    field of a whole word has no macro, and the reserved bits of a word share one."""
+    problems = []
+    reserved = {}
+    for row in spec_table(["word", "bits"], holding):
+        if not row[0].isdigit() or int(row[0]) > 7:
+            continue
+        word = int(row[0])
+        high, _, low = row[1].partition(":")
+        low = low or high
+        width = int(high) - int(low) + 1
+        mask = ((1 << width) - 1) << int(low)
+        if row[2] == "reserved":
+            reserved[word] = reserved.get(word, 0) | mask
+            continue
+        if width == 32:
+            continue
+        stem = f"HH_{letter}{word}_{row[2]}"
+        if width == 1 and stem in macros:
+            if macros[stem] != mask:
+                problems.append(f"{stem} is {macros[stem]:#x}, the table gives {mask:#x}")
+            continue
+        if stem + "_MASK" not in macros:
+            problems.append(f"header lacks {stem}_MASK")
+        elif macros[stem + "_MASK"] != mask:
+            problems.append(f"{stem}_MASK is {macros[stem + '_MASK']:#x}, the table gives "
+                            f"{mask:#x}")
+        if int(low) and macros.get(stem + "_SHIFT") != int(low):
+            problems.append(f"{stem}_SHIFT should be {low}")
+    if letter == "D":
+        for word, mask in reserved.items():
+            name = f"HH_D{word}_RESERVED_MASK"
+            if macros.get(name) != mask:
+                problems.append(f"{name} should be {mask:#010x}")
+        for name in macros:
+            match = re.match(r"HH_D(\d)_RESERVED_MASK$", name)
+            if match and int(match.group(1)) not in reserved:
+                problems.append(f"{name}: word {match.group(1)} has no reserved bits")
+    assert not problems, "\n".join(problems)
