@@ -94,11 +94,49 @@ def attention_ort(q, k, v, scale, attend):
     return _SESSION.run(["O"], feeds)[0]
 
 
+# ROTATION IN FLOAT64
+
+
+def rope_positions(desc, regs, mem, first, last):
+    """Positions of keys first to last: j, and PREFIX + c_m - 1 for tree key PREFIX + m,
+    with c_m the set bits of node m's word below N, at least 1."""
+    positions = np.arange(first, last + 1)
+    if desc.tsize:
+        prefix = desc.length - desc.tsize
+        record = regs.mask_base % 2 ** 48 // 4096 * 4096 + 512 * desc.tindex
+        words = mem.read(record, 8 * desc.tsize).view("<u8") & np.uint64(2 ** desc.tsize - 1)
+        depth = np.array([max(bin(int(word)).count("1"), 1) for word in words])
+        tree = positions >= prefix
+        positions[tree] = prefix + depth[positions[tree] - prefix] - 1
+    return positions
+
+
+def rotate_f64(k, desc, regs, mem, first, last):
+    """Keys first to last [keys, d] turned in float64 at 2 pi (p F_i mod 2^48) / 2^48."""
+    width = desc.head_dim >> desc.rope_dim
+    pairs = np.arange(width // 2)
+    record = regs.rope_base % 2 ** 48 // 4096 * 4096 + 1024 * desc.rope_index
+    steps = mem.read(record, 4 * width).view("<u8") & np.uint64(2 ** 48 - 1)
+    positions = rope_positions(desc, regs, mem, first, last).astype(np.uint64)
+    # uint64 products wrap modulo 2^64, a multiple of 2^48
+    turns = (positions[:, None] * steps[None, :]) & np.uint64(2 ** 48 - 1)
+    angle = 2 * np.pi * (turns.astype(np.float64) / 2.0 ** 48)
+    if desc.rope_mode == 1:
+        x, y = 2 * pairs, 2 * pairs + 1
+    else:
+        x, y = pairs, pairs + width // 2
+    turned = k.copy()
+    turned[:, x] = k[:, x] * np.cos(angle) - k[:, y] * np.sin(angle)
+    turned[:, y] = k[:, x] * np.sin(angle) + k[:, y] * np.cos(angle)
+    return turned
+
+
 # DEQUANTIZED INPUTS OF A PASS
 
 
-def pass_inputs(case, result, job_pass):
-    """float64 Q, dequantized K and V, score scale and attend mask of one pass."""
+def pass_inputs(case, result, job_pass, rotate=True):
+    """float64 Q, dequantized K and V, score scale and attend mask of one pass. The keys of
+    a RoPE job are rotated unless rotate is False."""
     desc = result.desc
     regs = case.regs
     mem = case.mem
@@ -136,6 +174,9 @@ def pass_inputs(case, result, job_pass):
             v_scale[i] = fp.bits_f32(mem.read_u32(
                 model.token_scale_addr(desc, regs, regs.vscale_base, page, job_pass.head,
                                        token)))[0]
+    if rotate and desc.rope_mode in (1, 2):
+        with np.errstate(invalid="ignore", over="ignore"):
+            k = rotate_f64(k, desc, regs, mem, job_pass.kfirst, job_pass.klast)
     bitmaps = model.tree_bitmaps(desc, regs, mem) if model.is_tree(desc) else None
     attend = model.attend_matrix(desc, job_pass, bitmaps)[rows]
     scale = float(fp.bits_f32(np.uint32(desc.smscale)))
@@ -477,6 +518,156 @@ def run_tail(dims, length, seed):
     return failures
 
 
+# ROTARY POSITION EMBEDDING
+
+LAST_LENGTH = (1 << 24) - 1  # the largest LENGTH, keys up to position 2^24 - 2
+ROPE_INDEX = 2
+
+
+def llama_steps(pairs, base=10000.0):
+    """Phase steps of theta_i = base^(-i / pairs) radians per position."""
+    theta = base ** (-np.arange(pairs) / pairs)
+    return np.round(theta / (2 * np.pi) * 2.0 ** 48).astype(np.int64)
+
+
+def rope_configs():
+    """(cache, d, ROPE_MODE, ROPE_DIM, spread, at the last positions, steps). Each pair
+    style meets every R at least twice, every cache type, d and spread occurs, and half of
+    the runs sit at the end of a sequence of LENGTH 2^24 - 1."""
+    return [("fp8", 128, 1, 0, 10.0, False, "llama"), ("fp8", 128, 2, 0, 40.0, True, "llama"),
+            ("int8/tok", 64, 1, 1, 20.0, False, "random"),
+            ("int8", 256, 2, 1, 10.0, True, "llama"),
+            ("bf16", 128, 1, 2, 40.0, False, "llama"), ("bf16", 256, 2, 2, 20.0, False, "llama"),
+            ("fp8/tok", 256, 1, 0, 40.0, True, "random"),
+            ("int8", 128, 2, 2, 40.0, False, "random"), ("bf16", 64, 2, 0, 10.0, True, "llama"),
+            ("fp8", 64, 1, 2, 20.0, True, "llama")]
+
+
+def rope_case(config, length, seed):
+    """A RoPE context of length keys as one partition and split into four, each with its
+    merge, over positions from 0 or ending at 2^24 - 2."""
+    cache, d, mode, rdim, spread, last, kind = config
+    dtype, smode = CACHES[cache]
+    case = CaseBuilder(seed)
+    pairs = (d >> rdim) // 2
+    steps = llama_steps(pairs) if kind == "llama" else case.rng.integers(0, 1 << 48, pairs)
+    case.place_rope(ROPE_INDEX, steps)
+    fields = dict(opcode=P["JOB_PARTITION"], group=8, smode=smode, smscale=1.0,
+                  rope_mode=mode, rope_dim=rdim, rope_index=ROPE_INDEX)
+    if last:
+        # Pages of 64 tokens: partition 7 of 2^15 entries ends exactly at LENGTH.
+        first = LAST_LENGTH - length
+        span = length // 4
+        seq = case.add_sequence(LAST_LENGTH, 64, dtype, d, smode=smode, first=first)
+        whole = case.job(seq, window=length, part_pages=1 << 15, part_first=7, part_count=1,
+                         **fields)
+        split = case.job(seq, window=length, part_pages=span // 64, part_first=first // span,
+                         part_count=(LAST_LENGTH - 1) // span - first // span + 1, **fields)
+    else:
+        seq = case.add_sequence(length, 16, dtype, d, smode=smode)
+        pages = -(-length // 16)
+        whole = case.job(seq, part_pages=pages, part_count=1, **fields)
+        split = case.job(seq, part_pages=-(-pages // 4), part_count=4, **fields)
+    return run_whole_and_split(case, whole, split, spread)
+
+
+def pair_bound(case):
+    """Largest abs(q_j) M_j sc over rows, keys and rotated elements, with M_j the larger abs
+    element of k_j's pair, and the largest sum of their squares over one key."""
+    whole = case.results[0]
+    desc = whole.desc
+    (job_pass, _), = whole.rows
+    rows, q, k, _, _, _ = pass_inputs(case, whole, job_pass, rotate=False)
+    width = desc.head_dim >> desc.rope_dim
+    half = np.arange(width // 2)
+    x, y = (2 * half, 2 * half + 1) if desc.rope_mode == 1 else (half, half + width // 2)
+    larger = np.maximum(np.abs(k[:, x]), np.abs(k[:, y]))
+    sc = float(fp.bits_f32(np.uint32(desc.smscale)))
+    terms_x = np.abs(q[:, None, x]) * larger[None] * sc
+    terms_y = np.abs(q[:, None, y]) * larger[None] * sc
+    largest = max(terms_x.max(), terms_y.max())
+    squares = ((terms_x ** 2).sum(axis=2) + (terms_y ** 2).sum(axis=2)).max()
+    return largest, squares
+
+
+def rope_figures(config, length, seed):
+    case = rope_case(config, length, seed)
+    errors = context_errors(case)
+    figures = {name: figure(values) for name, values in errors.items()}
+    return figures, pair_bound(case), case.results[0].rows[0][0].klast
+
+
+def run_rope(length, seed, jobs=1):
+    failures = 0
+    print(f"RoPE, {length} keys, G = 8, one KV head, seed {seed}, whole and split into four "
+          "partitions, p99.9 and max per column; pair: log2 of the largest abs(q_j) M_j sc "
+          "and of the largest sum of its squares over a key")
+    table_header(("cache", 8), ("d", 4), ("mode", 4), ("R", 4), ("spread", 6),
+                 ("last key", 9), ("steps", 6), ("pair", 5), ("sq", 5))
+    configs = rope_configs()
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = pool.map(rope_figures, configs, [length] * len(configs),
+                           [seed] * len(configs))
+        for config, (figures, (largest, squares), last_key) in zip(configs, results):
+            cache, d, mode, rdim, spread, _, kind = config
+            ok = within_target(figures)
+            failures += not ok
+            cells = (f"{cache:>8} {d:>4} {mode:>4} {d >> rdim:>4} {spread:>6g} {last_key:>9} "
+                     f"{kind:>6} {np.log2(largest):>5.1f} {np.log2(squares):>5.1f}")
+            table_row(cells, figures, "" if ok else "  FAIL")
+    return failures
+
+
+def pair_bound_case(query_y, key, phase_steps):
+    """A one-row BF16 RoPE decode at d = 128 with interleaved pairs. Pair 0 of the query is
+    (2^-20, query_y), key is [2, 2] (pair 0 of keys 0 and 1, the rest zero), V is -1 for
+    key 0 and +1 for key 1, and phase_steps is F_0."""
+    d = 128
+    keys = np.zeros((2, d))
+    keys[:, :2] = key
+    values = np.stack([-np.ones(d), np.ones(d)])
+    query = np.zeros(d)
+    query[:2] = (2.0 ** -20, query_y)
+    case = CaseBuilder(3)
+    seq = case.add_sequence(2, 16, BF16, d, heads=1, keys=keys[None], values=values[None])
+    case.place_rope(0, [phase_steps] + [0] * 63)
+    partition = case.job(seq, opcode=P["JOB_PARTITION"], group=1, smscale=1.0, part_pages=1,
+                         part_count=1, rope_mode=1)
+    case.mem.write(partition.q_addr, fp.encode_elements(query[None], BF16))
+    case.submit(partition)
+    case.run()
+    result = case.results[0]
+    (job_pass, state), = result.rows
+    rows, q, k, v, scale, attend = pass_inputs(case, result, job_pass)
+    reference = attention_f64(q, k, v, scale, attend)
+    error = np.abs(state.o[rows].astype(np.float64) - reference) / np.abs(v).max()
+    return error.max(), float(state.o[0, 0]), float(reference[0, 0])
+
+
+def pair_bound_cases():
+    """RP-3 of the design review. Outside the pair bound: key 0 = (1, 2^-20) at angle 0 and
+    a query pair (2^-20, 2^20), so abs(q_1) M sc = 2^20 and the small element, which the
+    alignment drops, carries a score of 1. Just inside: key 1 = (1, 2^-20) turned by
+    asin(1/16) and a query pair (2^-20, 2^4), abs(q_1) M sc = 2^4."""
+    inside_step = int(round(np.arcsin(1 / 16) / (2 * np.pi) * 2.0 ** 48))
+    pair = (1.0, 2.0 ** -20)
+    return [("pair bound, just inside", True, 2.0 ** 4, [(0.0, 0.0), pair], inside_step),
+            ("pair bound, outside", False, 2.0 ** 20, [pair, (0.0, 0.0)],
+             int(round(2.0 ** 48 / (2 * np.pi))))]
+
+
+def run_pair_bound():
+    failures = 0
+    print("RoPE pair bound, d = 128, BF16, interleaved, one row, V = -1 and +1")
+    for name, in_domain, query_y, key, step in pair_bound_cases():
+        worst, got, want = pair_bound_case(query_y, key, step)
+        ok = worst <= TARGET_MAX
+        failures += in_domain and not ok
+        note = "" if ok else ("  FAIL" if in_domain else "  outside the stated domain")
+        print(f"{name:>28}: max {worst:.3e}, output {got:.6f} against {want:.6f}{note}")
+    return failures
+
+
 # DIRECTED CASES
 # Rows of the design review: cancellation in the aligned window and scores near
 # 2^17 lie outside the arithmetic note's stated domain; a flat context whose V
@@ -558,7 +749,7 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=1,
                         help="processes for the 16K domain")
     parser.add_argument("--skip", nargs="*", default=[],
-                        choices=["sweep", "domain", "tree", "tail", "directed"],
+                        choices=["sweep", "domain", "tree", "rope", "tail", "directed"],
                         help="parts to leave out")
     args = parser.parse_args(argv)
     names = {name: code for code, name in DTYPE_NAMES.items()}
@@ -568,6 +759,7 @@ def main(argv=None):
         "domain": lambda: run_domain(domain_configs(args.full_domain), args.domain_length,
                                      args.seed, args.jobs),
         "tree": lambda: run_tree(args.seed, args.jobs),
+        "rope": lambda: run_rope(args.domain_length, args.seed, args.jobs) + run_pair_bound(),
         "tail": lambda: run_tail((128, 256), args.domain_length, args.seed),
         "directed": run_directed,
     }

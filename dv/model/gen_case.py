@@ -35,7 +35,7 @@ class Sequence:
     dtype: int
     head_dim: int
     heads: int  # absolute KV heads 0 to heads - 1 are stored
-    pages: list
+    pages: list  # None for the entries of pages that are not stored
     bt_addr: int
 
 
@@ -96,18 +96,23 @@ class CaseBuilder:
         return values
 
     def add_sequence(self, length, page_size=16, dtype=FP8, head_dim=128, heads=1,
-                     smode=P["SMODE_HEAD"], pages=None, keys=None, values=None):
+                     smode=P["SMODE_HEAD"], pages=None, keys=None, values=None, first=0):
         """Pages, block table and per-token scales of one sequence for KV heads 0 to heads - 1.
 
-        keys and values, when given, are float arrays [heads, length, d] encoded to dtype.
+        Only the pages from the one that holds token first on are stored, and the block-table
+        entries before them stay unwritten, so that a window near the end of a long sequence
+        needs no more. keys and values, when given, are float arrays [heads, tokens, d]
+        encoded to dtype, from the first stored token.
         """
         count = -(-length // page_size)
-        pages = self.alloc_pages(count) if pages is None else list(pages)
-        bt_addr = self.alloc(max(4 * len(pages), 4), 32)
-        self.mem.write_u32(bt_addr, np.array(pages, dtype=np.uint32))
+        skipped = first // page_size
+        pages = self.alloc_pages(count - skipped) if pages is None else list(pages)
+        bt_addr = self.alloc(max(4 * count, 4), 32)
+        self.mem.write_u32(bt_addr + 4 * skipped, np.array(pages, dtype=np.uint32))
         eb = fp.element_bytes(dtype)
         slice_bytes = page_size * head_dim * eb
-        shape = (heads, count * page_size, head_dim)
+        stored = length - skipped * page_size
+        shape = (heads, len(pages) * page_size, head_dim)
         random_keys = keys is None
         random_values = values is None
         if random_keys:
@@ -122,8 +127,8 @@ class CaseBuilder:
             self.sprinkle(k_codes, dtype)
         if random_values:
             self.sprinkle(v_codes, dtype)
-        k_codes[:, length:] = 0
-        v_codes[:, length:] = 0
+        k_codes[:, stored:] = 0
+        v_codes[:, stored:] = 0
         for index, page in enumerate(pages):
             if page >= self.regs.pool_pages:
                 continue
@@ -136,7 +141,20 @@ class CaseBuilder:
                 for base in (self.regs.kscale_base, self.regs.vscale_base):
                     scales = self.random_scales(heads * page_size)
                     self.mem.write_u32(base + page * self.regs.scale_stride, scales)
-        return Sequence(length, page_size, dtype, head_dim, heads, pages, bt_addr)
+        return Sequence(length, page_size, dtype, head_dim, heads, [None] * skipped + pages,
+                        bt_addr)
+
+    def place_rope(self, index, steps, high=None):
+        """Writes record index of the frequency table, placing the table on first use.
+        steps are F_0, F_1, ... (48 bits) and high, when given, bits 63:48 of each word."""
+        if not self.regs.rope_base:
+            self.regs.rope_base = self.alloc(model.ROPE_RECORD << P["D_ROPE_INDEX_W"], 4096)
+        words = np.asarray(steps, dtype=np.uint64)
+        if high is not None:
+            words = words | (np.asarray(high, dtype=np.uint64) << np.uint64(48))
+        addr = self.regs.rope_base + model.ROPE_RECORD * index
+        self.mem.write(addr, words.astype("<u8"))
+        return addr
 
     def sprinkle(self, codes, dtype, fraction=0.02):
         """Replaces a few random codes by zeros, subnormals and the extremes of the format."""
@@ -1321,6 +1339,11 @@ SCENARIOS.update(TREE_FAULT_SCENARIOS)
 from gen_beat_faults import SCENARIOS as BEAT_FAULT_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(BEAT_FAULT_SCENARIOS)
+
+# SCENARIOS OF KEY ROTATION
+from gen_rope import SCENARIOS as ROPE_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(ROPE_SCENARIOS)
 
 
 def build(name, seed=None):

@@ -133,6 +133,43 @@ def same_writes(case, first, second):
         raise AssertionError("a chain tree job writes nothing but zeros")
 
 
+def chain_pair(case, used, seq, size, record, node, smode=None, finish=None, **options):
+    """A chain tree job and its reference job over a copy of the same data with the same
+    queries: the prefill at the tree job's QPOS, or for the last node the plain partition
+    job. finish, if given, completes each job before it is submitted."""
+    finish = finish or (lambda desc: desc)
+    own = clone_sequence(case, seq, smode) if id(seq) in used else seq
+    used[id(seq)] = seq
+    tree = case.submit(finish(tree_job(case, own, size, record, node, smode=smode, **options)))
+    copy = clone_sequence(case, seq, smode)
+    opcode = options.pop("opcode", PREFILL)
+    if opcode == PARTITION:
+        options.pop("tokens", None)
+        ref = case.job(copy, opcode=PARTITION, smode=smode, **options)
+    else:
+        ref = case.job(copy, opcode=PREFILL, smode=smode, qpos=tree.qpos, **options)
+    ref.q_addr = tree.q_addr
+    ref.aux_addr = tree.aux_addr
+    case.submit(finish(ref))
+    return tree, ref
+
+
+def merge_other_instance(case, part, other, records):
+    """Partitions 0 to 2 of part's job run on another instance: place the partial states
+    that the model writes for other, and merge them with part's."""
+    other.q_addr = part.q_addr
+    other.out_addr = part.out_addr
+    made = model.run_job(other.pack(), case.regs, case.mem.copy(), 0)
+    if made.code or len(made.writes) != records:
+        raise AssertionError("the other instance's partition job did not write its records")
+    for addr, data in made.writes:
+        case.place(addr, data)
+    merge = case.submit(case.merge_job(part))
+    merge.part_first = 0
+    merge.part_count = 5
+    return merge
+
+
 # FUNCTION
 
 
@@ -144,19 +181,7 @@ def scenario_tree_chain(seed):
     used = {}  # id to sequence, so that no id is reused while the scenario runs
 
     def pair(seq, size, node, smode=None, **options):
-        own = clone_sequence(case, seq, smode) if id(seq) in used else seq
-        used[id(seq)] = seq
-        tree = case.submit(tree_job(case, own, size, record, node, smode=smode, **options))
-        copy = clone_sequence(case, seq, smode)
-        opcode = options.pop("opcode", PREFILL)
-        if opcode == PARTITION:
-            options.pop("tokens", None)
-            ref = case.job(copy, opcode=PARTITION, smode=smode, **options)
-        else:
-            ref = case.job(copy, opcode=PREFILL, smode=smode, qpos=tree.qpos, **options)
-        ref.q_addr = tree.q_addr
-        ref.aux_addr = tree.aux_addr
-        case.submit(ref)
+        tree, ref = chain_pair(case, used, seq, size, record, node, smode, **options)
         pairs.append((tree, ref))
         return tree, ref
 
@@ -348,16 +373,7 @@ def scenario_tree_split(seed):
                                 **options))
     other = tree_job(case, clone_sequence(case, seq, TOKEN), size, record, 20, part_first=0,
                      part_count=3, **options)
-    other.q_addr = part.q_addr
-    other.out_addr = part.out_addr
-    made = model.run_job(other.pack(), case.regs, case.mem.copy(), 0)
-    if made.code or len(made.writes) != 3 * 2 * 8:
-        raise AssertionError("the other instance's partition job did not write its records")
-    for addr, data in made.writes:
-        case.place(addr, data)
-    merge = case.submit(case.merge_job(part))
-    merge.part_first = 0
-    merge.part_count = 5
+    merge_other_instance(case, part, other, 3 * 2 * 8)
     return case
 
 

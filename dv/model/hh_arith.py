@@ -9,6 +9,7 @@ from hh_params import P
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "scripts"))
 import gen_pwl_tables  # noqa: E402
+import gen_rope_table  # noqa: E402
 
 DOT_WIDTH = 128
 FRAC = 24
@@ -20,6 +21,7 @@ X_LIMIT = 128 * ONE_FIX
 L_MIN = -(1 << 31)
 L_MAX = (1 << 31) - 1
 LOG2E_Q20 = 1512775
+WINDOW_W = 40  # aligned chunk-sum window, 16 bits of it below the largest product
 
 FP32_MAX = float(np.finfo(np.float32).max)
 FP32_TINY = 2.0 ** -126
@@ -37,6 +39,13 @@ OP_COPY = P["OP_COPY"]
 # from one floating-point library to another.
 SIG_TABLE, EXP2_TABLE = (np.array(table, dtype=np.int64)
                          for table in gen_pwl_tables.committed_tables())
+ROPE_ANGLES, ROPE_GAIN = gen_rope_table.committed_table()
+
+PHASE_BITS = 48
+PHASE_MASK = (1 << PHASE_BITS) - 1
+ANGLE_W = 22  # z of the micro-rotations, units of 2^-24 of a turn
+ROPE_OUT_SHIFT = 5
+ROPE_EXP_OFFSET = 14  # rotated exponent T - 14
 
 
 # R32 ROUNDING
@@ -114,19 +123,36 @@ def chunk_sum(q_sign, q_mag, q_exp, k_sign, k_mag, k_exp):
     top = np.where(live, pe, -(1 << 20)).max(axis=2)
     top = np.where(has, top, 0)
     shift = np.maximum(top[:, :, None] - pe, 0)
-    aligned = np.where(live & (shift < 32), (pm << 16) >> np.minimum(shift, 62), 0)
+    aligned = np.where(live & (shift < WINDOW_W), (pm << 16) >> np.minimum(shift, 62), 0)
     negative = (q_sign[:, None, :] ^ k_sign[None, :, :]) == 1
     total = np.where(negative, -aligned, aligned).sum(axis=2)
     scale = np.exp2(np.where(has, top - 16, 0).astype(np.float64))
     return r32(np.where(has, total.astype(np.float64) * scale, 0.0))
 
 
+def key_format(raw, dtype):
+    """Sign, magnitude and exponent of the key format that a decoded element maps to."""
+    return fp.decode_element(raw, dtype)
+
+
+def pack_key(sign, mag, exp):
+    """Key-format words (KEY_W bits, the exponent in two's complement)."""
+    exp_mask = (1 << P["KEY_EXP_W"]) - 1
+    return (np.asarray(sign, np.int64) << P["KEY_SIGN_BIT"]
+            | (np.asarray(exp, np.int64) & exp_mask) << P["KEY_EXP_LSB"]
+            | np.asarray(mag, np.int64) << P["KEY_MAG_LSB"])
+
+
 def dot_products(q_raw, k_raw, dtype, block=256):
     """FP32 dot products [rows, keys] of BF16 queries and cache keys."""
+    return key_dot_products(q_raw, *key_format(k_raw, dtype), block=block)
+
+
+def key_dot_products(q_raw, ks, km, ke, block=256):
+    """FP32 dot products [rows, keys] of BF16 queries and keys in the key format."""
     rows, d = q_raw.shape
-    keys = k_raw.shape[0]
+    keys = km.shape[0]
     qs, qm, qe = fp.decode_element(q_raw, P["DTYPE_BF16"])
-    ks, km, ke = fp.decode_element(k_raw, dtype)
     chunks = [slice(c, min(c + DOT_WIDTH, d)) for c in range(0, d, DOT_WIDTH)]
     out = np.zeros((rows, keys), np.float32)
     for start in range(0, keys, block):
@@ -137,9 +163,95 @@ def dot_products(q_raw, k_raw, dtype, block=256):
     return out
 
 
-def scores(q_raw, k_raw, dtype, k_scale_bits, smscale_bits):
+def scores(q_raw, key, k_scale_bits, smscale_bits):
+    """FP32 scores [rows, keys] of BF16 queries and keys (sign, mag, exp) in the key format."""
     sc = mul(fp.bits_f32(np.uint32(smscale_bits)), fp.bits_f32(k_scale_bits))
-    return mul(dot_products(q_raw, k_raw, dtype), sc[None, :])
+    return mul(key_dot_products(q_raw, *key), sc[None, :])
+
+
+# KEY ROTATION
+
+
+def phases(positions, steps):
+    """(p F_i) mod 2^48 [keys, pairs] of key positions p below 2^24 and steps F_i."""
+    p = np.asarray(positions, np.int64)[:, None]
+    f = np.asarray(steps, np.int64)[None, :] & PHASE_MASK
+    low = f & 0xFFFFFF
+    high = f >> 24
+    return (p * low + (((p * high) & 0xFFFFFF) << 24)) & PHASE_MASK
+
+
+def _aligned(sign, mag, exp, top):
+    shift = np.minimum(np.maximum(top - exp, 0), 62)
+    value = (mag * ROPE_GAIN) >> shift
+    return np.where(sign == 1, -value, value)
+
+
+def _rotated_element(w, top):
+    mag = (np.abs(w) + (1 << (ROPE_OUT_SHIFT - 1))) >> ROPE_OUT_SHIFT
+    live = mag != 0
+    return ((live & (w < 0)).astype(np.int64), mag,
+            np.where(live, top - ROPE_EXP_OFFSET, 0).astype(np.int64))
+
+
+def rotate_pairs(x, y, phase):
+    """Pairs of decoded elements x = (sign, mag, exp) and y turned by phase (48 bits).
+
+    Returns the rotated x and y, each as (sign, mag, exp) in the key format. Arrays of any
+    one shape.
+    """
+    xs, xm, xe = (np.asarray(v, np.int64) for v in x)
+    ys, ym, ye = (np.asarray(v, np.int64) for v in y)
+    phase = np.asarray(phase, np.int64) & PHASE_MASK
+
+    # Alignment to the larger leading one
+    none = np.int64(-(1 << 20))
+    tx = np.where(xm != 0, xe + np.frexp(xm.astype(np.float64))[1] - 1, none)
+    ty = np.where(ym != 0, ye + np.frexp(ym.astype(np.float64))[1] - 1, none)
+    top = np.maximum(tx, ty)
+    top = np.where(top == none, 0, top)
+    u = _aligned(xs, xm, xe, top)
+    v = _aligned(ys, ym, ye, top)
+
+    # Quarter turns and the rest of the angle
+    quarter = ((phase >> 46) + ((phase >> 45) & 1)) & 3
+    z = (phase >> 24) & ((1 << ANGLE_W) - 1)
+    z = np.where(z >= 1 << (ANGLE_W - 1), z - (1 << ANGLE_W), z)
+
+    # Micro-rotations
+    for i, angle in enumerate(ROPE_ANGLES, start=1):
+        d = np.where(z >= 0, 1, -1)
+        u, v = u - d * (v >> i), v + d * (u >> i)
+        z = z - d * angle
+
+    # Quadrant fold
+    fold_u = np.choose(quarter, [u, -v, -u, v])
+    fold_v = np.choose(quarter, [v, u, -v, -u])
+    return _rotated_element(fold_u, top), _rotated_element(fold_v, top)
+
+
+def pair_elements(mode, width):
+    """Element indices of x and y of every pair, for ROPE_MODE mode and rotated width R."""
+    pairs = np.arange(width // 2)
+    if mode == P["RMODE_INTERLEAVED"]:
+        return 2 * pairs, 2 * pairs + 1
+    if mode == P["RMODE_HALF"]:
+        return pairs, pairs + width // 2
+    raise ValueError(mode)
+
+
+def rotate_key(key, phase, mode, width):
+    """Key elements (sign, mag, exp), each [keys, d], with pair i of the first width
+    elements turned by phase[:, i]. Elements past width leave as they came."""
+    first, second = pair_elements(mode, width)
+    out = [np.array(part, np.int64, copy=True) for part in key]
+    x = [part[:, first] for part in out]
+    y = [part[:, second] for part in out]
+    turned_x, turned_y = rotate_pairs(x, y, phase)
+    for part, new_x, new_y in zip(out, turned_x, turned_y):
+        part[:, first] = new_x
+        part[:, second] = new_y
+    return tuple(out)
 
 
 # WEIGHT UNITS
@@ -382,7 +494,9 @@ def output_pass(items, merges, v_values, v_scales, subs, rows, d):
 # PASS
 
 
-def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend):
+def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend, rope=None):
+    """State of the rows after one pass. rope is None or (ROPE_MODE, R, phases [keys, R / 2])
+    for a RoPE pass, whose keys are rotated after their flags are taken."""
     rows, d = q_raw.shape
     subs = substreams(d)
     smscale_f = fp.bits_f32(np.uint32(smscale))
@@ -392,8 +506,12 @@ def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend
                 | ~np.isfinite(fp.bits_f32(k_scale)))
     v_flag = (fp.element_nonfinite(v_raw, dtype).any(axis=1)
               | ~np.isfinite(fp.bits_f32(v_scale)))
+    key = key_format(k_raw, dtype)
+    if rope is not None:
+        mode, width, phase = rope
+        key = rotate_key(key, phase, mode, width)
     with np.errstate(all="ignore"):
-        s_all = scores(q_raw, k_raw, dtype, k_scale, smscale)
+        s_all = scores(q_raw, key, k_scale, smscale)
         items, merges, final = weight_pass(s_all, attend, key_flag, row_flag, subs)
         v_values = fp.element_values(v_raw, dtype)
         v_scales = fp.bits_f32(v_scale)

@@ -18,9 +18,11 @@ DESC_FIELDS = {
     "kvheads": (P["D_KVHEADS_LSB"], P["D_KVHEADS_W"]),
     "rsvd0b": (P["D_RSVD0B_BIT"], 1),
     "length": (P["D_LEN_LSB"], P["POS_W"]),
+    "rope_mode": (P["D_ROPE_MODE_LSB"], P["D_ROPE_MODE_W"]),
+    "rope_dim": (P["D_ROPE_DIM_LSB"], P["D_ROPE_DIM_W"]),
     "rsvd1": (P["D_RSVD1_LSB"], P["D_RSVD1_W"]),
     "qpos": (P["D_QPOS_LSB"], P["POS_W"]),
-    "rsvd2": (P["D_RSVD2_LSB"], P["D_RSVD2_W"]),
+    "rope_index": (P["D_ROPE_INDEX_LSB"], P["D_ROPE_INDEX_W"]),
     "window": (P["D_WINDOW_LSB"], P["POS_W"]),
     "rsvd3": (P["D_RSVD3_LSB"], P["D_RSVD3_W"]),
     "part_pages": (P["D_PART_PAGES_LSB"], P["PART_W"]),
@@ -83,9 +85,11 @@ class Descriptor:
     kvheads: int = 1
     rsvd0b: int = 0
     length: int = 1
+    rope_mode: int = 0
+    rope_dim: int = 0
     rsvd1: int = 0
     qpos: int = 0
-    rsvd2: int = 0
+    rope_index: int = 0
     window: int = 0
     rsvd3: int = 0
     part_pages: int = 0
@@ -117,6 +121,12 @@ class Descriptor:
     @property
     def page_size(self):
         return PAGE_SIZES.get(self.ps)
+
+    @property
+    def rope_width(self):
+        """Rotated width R, None for a reserved ROPE_DIM."""
+        d = self.head_dim
+        return d >> self.rope_dim if d and self.rope_dim < 3 else None
 
 
 def pack_completion(user_tag=0, error=0, nonfinite=0, code=0, subcode=0, dindex=0):

@@ -16,6 +16,8 @@ MASK_WORD_BYTES = P["MASK_WORD_W"] // 8
 BASE_ALIGN = 4096
 BEAT_BYTES = P["M_BEAT_BYTES"]
 KV_BEAT_BYTES = P["KV_BEAT_BYTES"]
+ROPE_RECORD = 1 << P["ROPE_REC_LOG2"]
+ROPE_WORD_BYTES = 8
 
 JOB_DECODE = P["JOB_DECODE"]
 JOB_PREFILL = P["JOB_PREFILL"]
@@ -40,6 +42,7 @@ class Regs:
     scale_stride: int = 0
     wdog_limit: int = 0
     mask_base: int = 0
+    rope_base: int = 0
 
     def writes(self):
         pairs = []
@@ -47,7 +50,7 @@ class Regs:
                             ("KPOOL_BASE", self.kpool_base), ("VPOOL_BASE", self.vpool_base),
                             ("KSCALE_BASE", self.kscale_base),
                             ("VSCALE_BASE", self.vscale_base),
-                            ("MASK_BASE", self.mask_base)):
+                            ("MASK_BASE", self.mask_base), ("ROPE_BASE", self.rope_base)):
             pairs.append((P[f"REG_{name}_LO"], value & 0xFFFFFFFF))
             pairs.append((P[f"REG_{name}_HI"], value >> 32))
         pairs += [(P["REG_DRING_SIZE"], self.dring_log2), (P["REG_CRING_SIZE"], self.cring_log2),
@@ -62,12 +65,22 @@ class Regs:
         """MASK_BASE as the engine reads it: 48 bits, the low 12 bits zero."""
         return self.mask_base & (ADDR_LIMIT - BASE_ALIGN)
 
+    @property
+    def rope_table(self):
+        """ROPE_BASE as the engine reads it: 48 bits, the low 12 bits zero."""
+        return self.rope_base & (ADDR_LIMIT - BASE_ALIGN)
+
 
 # PARSE CHECKS
 
 
 def is_tree(desc):
     return desc.opcode in (JOB_PREFILL, JOB_PARTITION) and desc.tsize != 0
+
+
+def is_rope(desc):
+    return (desc.opcode in (JOB_DECODE, JOB_PREFILL, JOB_PARTITION)
+            and desc.rope_mode in (P["RMODE_INTERLEAVED"], P["RMODE_HALF"]))
 
 
 def element_bytes(desc):
@@ -143,8 +156,7 @@ def parse_check(desc, regs):
             return P["MAL_SLICE_STRIDE"]
         if desc.smode == P["SMODE_TOKEN"] and heads * desc.page_size * 4 > regs.scale_stride:
             return P["MAL_SCALE_STRIDE"]
-    if (desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd2 or desc.rsvd3 or desc.rsvd7
-            or desc.rsvd7b):
+    if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd3 or desc.rsvd7 or desc.rsvd7b:
         return P["MAL_RESERVED"]
     if desc.tsize > P["TREE_MAX"]:
         return P["MAL_TREE_SIZE"]
@@ -159,6 +171,15 @@ def parse_check(desc, regs):
             return P["MAL_TREE_WINDOW"]
         if regs.mask_table + MASK_RECORD * (desc.tindex + 1) > ADDR_LIMIT:
             return P["MAL_TREE_RANGE"]
+    if desc.rope_mode == 3:
+        return P["MAL_ROPE_MODE"]
+    rope = is_rope(desc)
+    if rope and desc.rope_dim == 3:
+        return P["MAL_ROPE_DIM"]
+    if merge and desc.rope_mode:
+        return P["MAL_ROPE_JOB"]
+    if rope and regs.rope_table + ROPE_RECORD * (desc.rope_index + 1) > ADDR_LIMIT:
+        return P["MAL_ROPE_RANGE"]
     return 0
 
 
@@ -268,6 +289,19 @@ def tree_bitmaps(desc, regs, mem):
     return np.array(words, dtype=np.uint64)
 
 
+def tree_words(desc, regs, mem):
+    """Bitmap words of nodes 0 to N - 1, bits at or above TREE_SIZE cleared."""
+    keep = (1 << desc.tsize) - 1
+    words = mem.read(mask_word_addr(desc, regs, 0), MASK_WORD_BYTES * desc.tsize).view("<u8")
+    return [int(word) & keep for word in words]
+
+
+def tree_record_burst(desc, regs):
+    """First and last byte of the beats that hold the bitmap words of all N nodes."""
+    first = mask_word_addr(desc, regs, 0)
+    return beat_span(first, first + MASK_WORD_BYTES * desc.tsize - 1)
+
+
 def attend_matrix(desc, job_pass, bitmaps=None):
     """[rows, keys kfirst to klast]: row r attends key j."""
     positions = np.arange(job_pass.kfirst, job_pass.klast + 1)
@@ -286,6 +320,37 @@ def attend_matrix(desc, job_pass, bitmaps=None):
     named = ((bitmaps[:, None] >> member[None, :]) & np.uint64(1)) == 1
     in_tree = (positions >= prefix)[None, :]
     return attend & (positions[None, :] >= row_lo[:, None]) & (~in_tree | named)
+
+
+# KEY ROTATION
+
+
+def rope_record_addr(desc, regs):
+    return regs.rope_table + ROPE_RECORD * desc.rope_index
+
+
+def rope_burst(desc, regs):
+    """First and last byte of the beats that hold the first R / 2 words of the record."""
+    first = rope_record_addr(desc, regs)
+    return beat_span(first, first + ROPE_WORD_BYTES * (desc.rope_width // 2) - 1)
+
+
+def rope_steps(desc, regs, mem):
+    """Phase steps F_i of pairs 0 to R / 2 - 1, bits 63:48 of each word dropped."""
+    words = mem.read(rope_record_addr(desc, regs), ROPE_WORD_BYTES * (desc.rope_width // 2))
+    return (words.view("<u8") & np.uint64(arith.PHASE_MASK)).astype(np.int64)
+
+
+def key_positions(desc, job_pass, words=None):
+    """Rotation position of keys kfirst to klast: p = j, and in a tree job
+    PREFIX + c_m - 1 for tree key PREFIX + m, from the words of all N nodes."""
+    positions = np.arange(job_pass.kfirst, job_pass.klast + 1, dtype=np.int64)
+    if is_tree(desc):
+        prefix = tree_prefix(desc)
+        depth = np.maximum([bin(word).count("1") for word in words], 1)
+        tree = positions >= prefix
+        positions[tree] = prefix + depth[positions[tree] - prefix] - 1
+    return positions
 
 
 # ADDRESSES
@@ -335,7 +400,7 @@ class JobResult:
     write_ranges: list = dataclasses.field(default_factory=list)  # (first byte, last byte)
     rows: list = dataclasses.field(default_factory=list)  # per pass: RowState of the rows
     codes: tuple = ()  # every code the job may end with, when faults race
-    unordered: list = dataclasses.field(default_factory=list)  # per tree pass, see run_job
+    unordered: list = dataclasses.field(default_factory=list)  # per pass, see run_job
 
     def completion(self):
         error = int(self.code != 0)
@@ -411,13 +476,15 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
         result.nonfinite = False
         result.writes = []
 
-        # A tree pass's bitmap burst and its query and scale-table reads may go in either
-        # order, so with faults on both the first response decides between the codes
-        if result.code == P["ERR_Q_READ"]:
-            for query_reads, mask_read in result.unordered:
-                if (_hit(result.reads[mask_read], faults, "R")
-                        and any(_hit(result.reads[i], faults, "R") for i in query_reads)):
-                    result.codes = (P["ERR_Q_READ"], P["ERR_MASK_READ"])
+        # The query, scale-table, bitmap and frequency reads of one pass may go in any
+        # order, so with faults on two of them the first response decides between the codes
+        racing = set()
+        for group in result.unordered:
+            hit = {result.reads[i][0] for i in group if _hit(result.reads[i], faults, "R")}
+            if result.code in hit:
+                racing |= hit
+        if len(racing) > 1:
+            result.codes = tuple(sorted(racing))
     return result
 
 
@@ -486,6 +553,7 @@ def _pass_keys(desc, regs, mem, job_pass, result):
 
 def _run_attention(desc, regs, mem, result):
     d = desc.head_dim
+    rope = is_rope(desc)
     for job_pass in job_passes(desc):
         state = arith.empty_state(NUM_ROWS, d)
         if not job_pass.empty:
@@ -493,11 +561,25 @@ def _run_attention(desc, regs, mem, result):
             queries = _queries(desc, mem, job_pass, result)
             head_scales = _head_scales(desc, mem, job_pass.head, result)
             bitmaps = None
+            words = None
             if is_tree(desc):
-                query_reads = list(range(first_read, len(result.reads)))
-                result.unordered.append((query_reads, len(result.reads)))
-                result.reads.append((P["ERR_MASK_READ"], *mask_burst(desc, regs)))
-                bitmaps = tree_bitmaps(desc, regs, mem)
+                if rope:
+                    result.reads.append((P["ERR_MASK_READ"], *tree_record_burst(desc, regs)))
+                    words = tree_words(desc, regs, mem)
+                    active = np.arange(NUM_ROWS) < desc.tokens * desc.group
+                    bitmaps = np.array([words[int(node)] if on else 0
+                                        for node, on in zip(tree_nodes(desc), active)],
+                                       dtype=np.uint64)
+                else:
+                    result.reads.append((P["ERR_MASK_READ"], *mask_burst(desc, regs)))
+                    bitmaps = tree_bitmaps(desc, regs, mem)
+            rotation = None
+            if rope:
+                result.reads.append((P["ERR_ROPE_READ"], *rope_burst(desc, regs)))
+                phase = arith.phases(key_positions(desc, job_pass, words),
+                                     rope_steps(desc, regs, mem))
+                rotation = (desc.rope_mode, desc.rope_width, phase)
+            result.unordered.append(list(range(first_read, len(result.reads))))
             keys, cut = _pass_keys(desc, regs, mem, job_pass, result)
             if cut is not None:
                 result.code = P["ERR_BT_OUT_OF_POOL"]
@@ -511,7 +593,7 @@ def _run_attention(desc, regs, mem, result):
                 v_scale[:] = P["FP32_ONE"]
             attend = attend_matrix(desc, job_pass, bitmaps)
             state = arith.attention_pass(queries, k_raw, v_raw, k_scale, v_scale, desc.dtype,
-                                         desc.smscale, attend)
+                                         desc.smscale, attend, rotation)
         result.rows.append((job_pass, state))
         _write_pass(desc, job_pass, state, result)
 

@@ -85,7 +85,7 @@ def test_mask_base_registers_and_version():
     assert writes[0x098] == 0x1234_5000 and writes[0x09C] == 0xBEEF
     assert model.Regs().mask_base == 0 and dict(model.Regs().writes())[0x098] == 0
     assert model.Regs(mask_base=0x1_0000_0000_0FFF).mask_table == 0
-    assert model.VERSION == 0x0001_0001
+    assert model.VERSION == 0x0001_0002
 
 
 def test_completion_entry_fields():
@@ -209,7 +209,7 @@ MALFORMED = [
     ("MAL_SLICE_STRIDE", dict(dtype=BF16, smode=0, kvheads=5)),
     ("MAL_SCALE_STRIDE", dict(smode=2, kvfirst=3, kvheads=2)),
     ("MAL_RESERVED", dict(rsvd0=1)), ("MAL_RESERVED", dict(rsvd0b=1)),
-    ("MAL_RESERVED", dict(rsvd1=0x80)), ("MAL_RESERVED", dict(rsvd2=1)),
+    ("MAL_RESERVED", dict(rsvd1=0x8)), ("MAL_RESERVED", dict(rsvd1=0x1)),
     ("MAL_RESERVED", dict(rsvd3=1)), ("MAL_RESERVED", dict(rsvd7=2)),
     ("MAL_RESERVED", dict(rsvd7b=1)),
 ]
@@ -750,6 +750,70 @@ def test_chunk_sum_against_scalar(dtype):
             assert float(got[r, n]) == chunk_scalar(q[r], k[n], dtype)
 
 
+def key_chunk_scalar(q_codes, key, window=40):
+    """Chunk value of BF16 query codes against key-format elements [(sign, mag, exp)]."""
+    terms = []
+    for qc, (ks, km, ke) in zip(q_codes, key):
+        ks, km, ke = int(ks), int(km), int(ke)
+        qs, qm, qe = decode_scalar(qc, BF16)
+        if qm * km:
+            terms.append((qs ^ ks, qm * km, qe + ke))
+    if not terms:
+        return 0.0
+    top = max(e for _, _, e in terms)
+    total = 0
+    for sign, magnitude, exponent in terms:
+        aligned = (magnitude << 16) >> (top - exponent) if top - exponent < window else 0
+        assert aligned < 1 << 40
+        total += -aligned if sign else aligned
+    return r32_fraction(Fraction(total) * Fraction(2) ** (top - 16))
+
+
+def test_key_chunk_sum_against_scalar():
+    rng = np.random.default_rng(19)
+    rows, keys, d = 3, 8, 128
+    q = fp.encode_elements(rng.standard_normal((rows, d)), BF16)
+    q[2, ::3] = 0
+    sign = rng.integers(0, 2, size=(keys, d))
+    mag = rng.integers(0, 1 << 16, size=(keys, d))
+    mag[:, ::5] = rng.integers(0, 256, size=(keys, d))[:, ::5]
+    exp = rng.integers(-150, -100, size=(keys, d))
+    # Two large products cancel, and products 36 binades below them stay in the wider
+    # window only.
+    q[1] = 0x3F80
+    sign[1], mag[1], exp[1] = 0, 0xFFFF, -136
+    sign[1, 1], exp[1, :2] = 1, -100
+    mag[2, 1:] = 0
+    got = arith.key_dot_products(q, sign, mag, exp)
+    widths = {32: 0, 40: 0}
+    for r in range(rows):
+        for n in range(keys):
+            key = list(zip(sign[n], mag[n], exp[n]))
+            assert float(got[r, n]) == key_chunk_scalar(q[r], key)
+            widths[32] += float(got[r, n]) != key_chunk_scalar(q[r], key, window=32)
+    assert widths[32] > 0
+
+
+@pytest.mark.parametrize("dtype", [FP8, INT8, BF16])
+def test_plain_keys_score_as_with_a_32_bit_window(dtype):
+    rng = np.random.default_rng(29 + dtype)
+    codes = np.arange(256) if dtype != BF16 else rng.integers(0, 1 << 16, 4096)
+    codes = codes[~fp.element_nonfinite(codes, dtype)]
+    d = 128
+    k = np.resize(codes, (-(-codes.size // d), d))
+    q = rng.integers(0, 1 << 16, size=(4, d)).astype(np.uint16)
+    q = np.where(fp.element_nonfinite(q, BF16), 0x3F80, q).astype(np.uint16)
+    q[0] = fp.encode_elements(rng.standard_normal(d) * np.exp2(rng.integers(-30, 30, d)), BF16)
+    got = arith.dot_products(q, k, dtype)
+    sign, mag, exp = fp.decode_element(k, dtype)
+    assert mag.max() < 256
+    for r in range(q.shape[0]):
+        for n in range(k.shape[0]):
+            assert float(got[r, n]) == chunk_scalar(q[r], k[n], dtype)
+            key = list(zip(sign[n], mag[n], exp[n]))
+            assert float(got[r, n]) == key_chunk_scalar(q[r], key, window=32)
+
+
 def test_d256_adds_two_chunks():
     rng = np.random.default_rng(4)
     q = fp.encode_elements(rng.standard_normal((2, 256)), BF16)
@@ -1012,7 +1076,7 @@ def regs_from_script(lines):
                       page_stride=values[P["REG_PAGE_STRIDE"]],
                       kscale_base=wide("KSCALE_BASE"), vscale_base=wide("VSCALE_BASE"),
                       scale_stride=values[P["REG_SCALE_STRIDE"]],
-                      mask_base=wide("MASK_BASE"))
+                      mask_base=wide("MASK_BASE"), rope_base=wide("ROPE_BASE"))
 
 
 @pytest.mark.parametrize("name", ["partition", "nonfinite", "read_errors"])
@@ -1529,3 +1593,582 @@ def test_valid_tree_descriptors_pass():
     # the low bits of MASK_BASE read as zero
     regs = model.Regs(pool_pages=100, page_stride=16384, mask_base=(1 << 48) - 1)
     assert model.parse_check(valid_tree(tindex=7), regs) == 0
+
+
+# KEY ROTATION
+
+# The angle table and gain constant of the arithmetic specification, Key rotation
+SPEC_ANGLES = [1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215, 2608, 1304,
+               652, 326, 163, 81, 41]
+SPEC_GAIN = 450251
+ROTATION_BOUND = 2.0 ** -13.1  # of the larger abs element of the pair
+QUARTER = 1 << 46
+
+
+def rotate_scalar(x, y, phase):
+    """The rotation steps on Python integers, checking the word widths as they go."""
+    elements = [tuple(int(v) for v in x), tuple(int(v) for v in y)]
+    tops = [e + m.bit_length() - 1 for _, m, e in elements if m]
+    if not tops:
+        return (0, 0, 0), (0, 0, 0)
+    top = max(tops)
+
+    def aligned(s, m, e):
+        value = (m * SPEC_GAIN) >> (top - e)
+        return -value if s else value
+
+    u, v = aligned(*elements[0]), aligned(*elements[1])
+    assert abs(u) < 1 << 20 and abs(v) < 1 << 20
+    phase = int(phase)
+    quarter = ((phase >> 46) + ((phase >> 45) & 1)) % 4
+    z = (phase >> 24) & ((1 << 22) - 1)
+    z = z - (1 << 22) if z >= 1 << 21 else z
+    for i, angle in enumerate(SPEC_ANGLES, start=1):
+        d = 1 if z >= 0 else -1
+        u, v = u - d * (v >> i), v + d * (u >> i)
+        z -= d * angle
+        assert abs(u) < 1 << 21 and abs(v) < 1 << 21 and abs(z) <= 1 << 21
+    for _ in range(quarter):
+        u, v = -v, u
+
+    def element(w):
+        mag = (abs(w) + 16) >> 5
+        return (int(w < 0), mag, top - 14) if mag else (0, 0, 0)
+
+    return element(u), element(v)
+
+
+def key_values(element):
+    """float64 values of elements (sign, mag, exp)."""
+    sign, mag, exp = (np.asarray(part) for part in element)
+    return np.where(sign == 1, -1.0, 1.0) * mag * np.exp2(exp.astype(np.float64))
+
+
+def rotation_error(x, y, phase):
+    """Largest error of both rotated elements against float64, as a fraction of the
+    larger abs element of the pair (pairs of zeros left out)."""
+    got_x, got_y = arith.rotate_pairs(x, y, phase)
+    xv, yv = key_values(x), key_values(y)
+    angle = 2 * np.pi * (np.asarray(phase, np.float64) / 2.0 ** 48)
+    exact_x = xv * np.cos(angle) - yv * np.sin(angle)
+    exact_y = xv * np.sin(angle) + yv * np.cos(angle)
+    largest = np.maximum(np.abs(xv), np.abs(yv))
+    error = np.maximum(np.abs(key_values(got_x) - exact_x), np.abs(key_values(got_y) - exact_y))
+    live = largest > 0
+    return error[live] / largest[live]
+
+
+def random_pairs(rng, dtype, count):
+    top = 1 << 16 if dtype == BF16 else 256
+    codes = rng.integers(0, top, size=(2, count))
+    return fp.decode_element(codes[0], dtype), fp.decode_element(codes[1], dtype)
+
+
+def edge_phases(rng, count):
+    """Random phases, with a third near quarter-turn and eighth-turn edges."""
+    phase = rng.integers(0, 1 << 48, count)
+    edge = rng.random(count) < 0.33
+    eighths = rng.integers(0, 8, count) << 45
+    phase[edge] = (eighths[edge] + rng.integers(-(1 << 25), 1 << 25, edge.sum())) % (1 << 48)
+    return phase
+
+
+def test_rotation_constants_match_the_specification():
+    assert list(arith.ROPE_ANGLES) == SPEC_ANGLES and arith.ROPE_GAIN == SPEC_GAIN
+    fresh = [round(2.0 ** 24 * np.arctan(2.0 ** -i) / (2 * np.pi)) for i in range(1, 17)]
+    gain = np.prod([np.sqrt(1 + 2.0 ** (-2 * i)) for i in range(1, 17)])
+    assert fresh == SPEC_ANGLES and round(2.0 ** 19 / gain) == SPEC_GAIN
+    assert abs(gain - 1.1644353) < 1e-7 and sum(SPEC_ANGLES) > 1 << 21
+
+
+@pytest.mark.parametrize("dtype", [FP8, INT8, BF16])
+def test_rotation_against_scalar_steps(dtype):
+    rng = np.random.default_rng(40 + dtype)
+    x, y = random_pairs(rng, dtype, 3000)
+    phase = edge_phases(rng, 3000)
+    phase[:8] = [0, 1 << 45, (1 << 45) - 1, 3 << 45, (1 << 48) - 1, 1 << 24, (1 << 24) - 1,
+                 (1 << 47) + (1 << 45)]
+    got_x, got_y = arith.rotate_pairs(x, y, phase)
+    for i in range(phase.size):
+        want_x, want_y = rotate_scalar([part[i] for part in x], [part[i] for part in y],
+                                       phase[i])
+        assert tuple(int(part[i]) for part in got_x) == want_x, i
+        assert tuple(int(part[i]) for part in got_y) == want_y, i
+
+
+def test_zero_pair_stays_zero():
+    rng = np.random.default_rng(44)
+    phase = edge_phases(rng, 64)
+    for sign_x, sign_y in ((0, 0), (1, 0), (1, 1)):
+        zero_x = (np.full(64, sign_x), np.zeros(64, int), rng.integers(-133, 122, 64))
+        zero_y = (np.full(64, sign_y), np.zeros(64, int), rng.integers(-133, 122, 64))
+        for element in arith.rotate_pairs(zero_x, zero_y, phase):
+            assert not np.any(element[0]) and not np.any(element[1]) and not np.any(element[2])
+
+
+@pytest.mark.parametrize("dtype", [FP8, INT8, BF16])
+def test_angle_zero_returns_the_pair_within_the_bound(dtype):
+    rng = np.random.default_rng(45 + dtype)
+    x, y = random_pairs(rng, dtype, 20000)
+    for phase in (0, (1 << 24) - 1, 1 << 48):
+        error = rotation_error(x, y, np.full(20000, phase % (1 << 48)))
+        assert error.max() < ROTATION_BOUND
+    # bits 23:0 of the phase are dropped
+    a = arith.rotate_pairs(x, y, np.zeros(20000, np.int64))
+    b = arith.rotate_pairs(x, y, np.full(20000, (1 << 24) - 1))
+    assert all(np.array_equal(p, q) for p, q in zip(a[0] + a[1], b[0] + b[1]))
+
+
+def test_quarter_turns_fold_exactly():
+    rng = np.random.default_rng(46)
+    x, y = random_pairs(rng, BF16, 5000)
+    phase = rng.integers(0, 1 << 48, 5000)
+    base_x, base_y = arith.rotate_pairs(x, y, phase)
+    def negate(element):
+        return element[0] ^ (element[1] != 0), element[1], element[2]
+
+    for turns, (want_x, want_y) in ((1, (negate(base_y), base_x)),
+                                    (2, (negate(base_x), negate(base_y))),
+                                    (3, (base_y, negate(base_x)))):
+        got_x, got_y = arith.rotate_pairs(x, y, (phase + turns * QUARTER) % (1 << 48))
+        for got, want in ((got_x, want_x), (got_y, want_y)):
+            assert all(np.array_equal(g, w) for g, w in zip(got, want)), turns
+
+
+def test_rotation_symmetries_within_the_bound():
+    rng = np.random.default_rng(47)
+    x, y = random_pairs(rng, BF16, 20000)
+    phase = edge_phases(rng, 20000)
+    def negated(element):
+        return 1 - element[0], element[1], element[2]
+
+    plain = [key_values(e) for e in arith.rotate_pairs(x, y, phase)]
+    flipped = [key_values(e) for e in arith.rotate_pairs(negated(x), negated(y), phase)]
+    swapped = [key_values(e) for e in arith.rotate_pairs(y, negated(x), phase)]
+    largest = np.maximum(np.abs(key_values(x)), np.abs(key_values(y)))
+    live = largest > 0
+    for a, b in ((plain[0], -flipped[0]), (plain[1], -flipped[1]),
+                 (plain[0], -swapped[1]), (plain[1], swapped[0])):
+        assert (np.abs(a - b)[live] / largest[live]).max() < 2 * ROTATION_BOUND
+
+
+@pytest.mark.parametrize("dtype", [FP8, INT8])
+def test_every_code_pair_against_float64(dtype):
+    codes = np.arange(256)
+    first, second = np.meshgrid(codes, codes, indexing="ij")
+    x = fp.decode_element(first.ravel(), dtype)
+    y = fp.decode_element(second.ravel(), dtype)
+    rng = np.random.default_rng(48 + dtype)
+    error = rotation_error(x, y, edge_phases(rng, first.size))
+    assert error.max() < ROTATION_BOUND
+
+
+def test_every_exponent_against_float64():
+    rng = np.random.default_rng(49)
+    rows = []
+    for biased in range(0, 256):
+        for gap in (0, 1, 7, 8, 15, 16, 20, 26, 27, 40):
+            count = 24
+            high = (biased << 7) | rng.integers(0, 128, count)
+            low_exp = np.maximum(biased - gap, 0)
+            low = (low_exp << 7) | rng.integers(0, 128, count)
+            signs = rng.integers(0, 2, (2, count)) << 15
+            rows.append(np.stack([high | signs[0], low | signs[1]]))
+    rows.append(np.array([[0x0001, 0x8001, 0x0001, 0x7F7F], [0x0000, 0x0001, 0x8002, 0x0001]]))
+    codes = np.concatenate(rows, axis=1)
+    swap = rng.random(codes.shape[1]) < 0.5
+    codes[:, swap] = codes[::-1][:, swap]
+    x = fp.decode_element(codes[0], BF16)
+    y = fp.decode_element(codes[1], BF16)
+    phase = edge_phases(rng, codes.shape[1])
+    finite = ~(fp.element_nonfinite(codes[0], BF16) | fp.element_nonfinite(codes[1], BF16))
+    error = rotation_error([p[finite] for p in x], [p[finite] for p in y], phase[finite])
+    assert error.max() < ROTATION_BOUND
+    exp_limit = 1 << (P["KEY_EXP_W"] - 1)
+    top = np.maximum(np.where(x[1] > 0, x[2] + np.frexp(x[1].astype(float))[1] - 1, -999),
+                     np.where(y[1] > 0, y[2] + np.frexp(y[1].astype(float))[1] - 1, -999))
+    for element in arith.rotate_pairs(x, y, phase):
+        sign, mag, exp = element
+        assert mag.max() < 1 << P["KEY_MAG_W"]
+        assert (-exp_limit <= exp).all() and (exp < exp_limit).all()
+        assert np.array_equal(exp[mag > 0], (top - 14)[mag > 0])
+        assert (sign[mag == 0] == 0).all() and (exp[mag == 0] == 0).all()
+    assert top.min() == -133 and top.max() == 128
+
+
+def test_largest_bf16_pair_at_45_degrees():
+    x = fp.decode_element(np.array([0x7F7F, 0xFF7F]), BF16)
+    y = fp.decode_element(np.array([0x7F7F, 0x7F7F]), BF16)
+    got_x, got_y = arith.rotate_pairs(x, y, np.full(2, 1 << 45))
+    assert got_x[2].max() == 127 - 14 and got_y[1].max() < 1 << 16
+    values = key_values(got_y)
+    assert np.isfinite(values).all()
+    assert abs(values[0] / (np.sqrt(2) * 3.3895e38) - 1) < 1e-3
+
+
+def test_key_words_pack_the_include_fields():
+    assert P["KEY_W"] == 27 and P["KEY_SIGN_BIT"] == 26 and P["KEY_EXP_LSB"] == 16
+    words = arith.pack_key([1, 0, 0], [0xABCD, 1, 0], [-147, 114, 0])
+    assert list(words) == [1 << 26 | (1024 - 147) << 16 | 0xABCD, 114 << 16 | 1, 0]
+
+
+def test_phases_are_exact_products():
+    rng = np.random.default_rng(50)
+    positions = np.concatenate([rng.integers(0, 1 << 24, 200), [0, 1, (1 << 24) - 1]])
+    steps = np.concatenate([rng.integers(0, 1 << 48, 60), [0, 1, (1 << 48) - 1, 1 << 47]])
+    got = arith.phases(positions, steps)
+    for i, p in enumerate(positions):
+        for k, f in enumerate(steps):
+            assert int(got[i, k]) == (int(p) * int(f)) % (1 << 48)
+
+
+@pytest.mark.parametrize("mode, width", [(1, 128), (1, 64), (1, 32), (2, 128), (2, 64),
+                                         (2, 32), (1, 256), (2, 256)])
+def test_rotate_key_pairs_and_passes_the_rest(mode, width):
+    rng = np.random.default_rng(51 + width + mode)
+    d = max(128, width)
+    raw = rng.integers(0, 1 << 16, size=(5, d))
+    key = fp.decode_element(raw, BF16)
+    phase = rng.integers(0, 1 << 48, size=(5, width // 2))
+    got = arith.rotate_key(key, phase, mode, width)
+    for n in range(5):
+        for i in range(width // 2):
+            a, b = (2 * i, 2 * i + 1) if mode == 1 else (i, i + width // 2)
+            want = rotate_scalar([part[n, a] for part in key], [part[n, b] for part in key],
+                                 phase[n, i])
+            assert tuple(int(part[n, a]) for part in got) == want[0]
+            assert tuple(int(part[n, b]) for part in got) == want[1]
+    for before, after in zip(key, got):
+        assert np.array_equal(before[:, width:], after[:, width:])
+
+
+# ROPE JOBS
+
+
+def test_rope_descriptor_fields_sit_at_include_positions():
+    desc = Descriptor(length=0xABCDEF, rope_mode=2, rope_dim=1, rsvd1=0xA, qpos=0x123456,
+                      rope_index=0xC5)
+    data = desc.pack()
+    assert bits_at(data, 32, 24) == 0xABCDEF and bits_at(data, 56, 2) == 2
+    assert bits_at(data, 58, 2) == 1 and bits_at(data, 60, 4) == 0xA
+    assert bits_at(data, 64, 24) == 0x123456 and bits_at(data, 88, 8) == 0xC5
+    assert Descriptor.unpack(data) == desc
+    assert [Descriptor(hd=hd, rope_dim=code).rope_width for hd in (0, 1, 2)
+            for code in (0, 1, 2)] == [64, 32, 16, 128, 64, 32, 256, 128, 64]
+
+
+def test_rope_base_registers():
+    regs = model.Regs(rope_base=0xF00D_8765_4FFF)
+    writes = dict(regs.writes())
+    assert writes[0x0C8] == 0x8765_4FFF and writes[0x0CC] == 0xF00D
+    assert regs.rope_table == 0xF00D_8765_4000
+    assert model.Regs(rope_base=0x1_0000_0000_1000).rope_table == 0x1000
+
+
+ROPE_REGS = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256,
+                       rope_base=(1 << 48) - 8 * 1024)
+
+
+def rope_desc(**fields):
+    desc = valid_decode()
+    desc.rope_mode, desc.rope_dim, desc.rope_index = 1, 0, 7
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    return desc
+
+
+MERGE_FIELDS = dict(opcode=P["JOB_MERGE"], part_count=2, dtype=0, smode=0)
+
+ROPE_MALFORMED = [
+    ("MAL_ROPE_MODE", dict(rope_mode=3)),
+    ("MAL_ROPE_MODE", dict(rope_mode=3, rope_dim=3, rope_index=255)),
+    ("MAL_ROPE_MODE", dict(MERGE_FIELDS, rope_mode=3)),
+    ("MAL_ROPE_DIM", dict(rope_dim=3)),
+    ("MAL_ROPE_DIM", dict(rope_mode=2, rope_dim=3, rope_index=255)),
+    ("MAL_ROPE_JOB", dict(MERGE_FIELDS, rope_mode=1)),
+    ("MAL_ROPE_JOB", dict(MERGE_FIELDS, rope_mode=2, rope_dim=3, rope_index=255)),
+    ("MAL_ROPE_RANGE", dict(rope_index=8)),
+    ("MAL_ROPE_RANGE", dict(rope_mode=2, rope_index=255)),
+    ("MAL_ROPE_RANGE", dict(opcode=P["JOB_PARTITION"], part_pages=4, part_count=1,
+                            out_addr=0x4020, rope_index=9)),
+]
+
+
+@pytest.mark.parametrize("name, fields", ROPE_MALFORMED)
+def test_each_rope_check_rejects(name, fields):
+    desc = rope_desc(**fields)
+    assert model.parse_check(desc, ROPE_REGS) == P[name]
+    result = model.run_job(desc.pack(), ROPE_REGS, gen_case.Memory(), 3)
+    assert result.code == P["ERR_DESC_MALFORMED"] and result.reads == [] and not result.writes
+    entry, _ = result.completion()
+    assert bits_at(entry, 32, 8) == P[name] == {"MAL_ROPE_MODE": 23, "MAL_ROPE_DIM": 24,
+                                                "MAL_ROPE_JOB": 25, "MAL_ROPE_RANGE": 26}[name]
+
+
+# (fields failing a RoPE check, an earlier failing check, the sub-code)
+ROPE_PAIRS = [
+    (dict(rope_mode=3), dict(rsvd1=1), "MAL_RESERVED"),
+    (dict(rope_mode=3), dict(group=0), "MAL_GROUP"),
+    (dict(rope_dim=3), dict(rsvd3=1), "MAL_RESERVED"),
+    (dict(rope_index=8), dict(q_addr=0x2100), "MAL_ALIGN"),
+    (dict(rope_index=8), dict(rope_mode=3), "MAL_ROPE_MODE"),
+    (dict(rope_index=8), dict(rope_dim=3), "MAL_ROPE_DIM"),
+    (dict(rope_index=8), dict(tsize=3), "MAL_TREE_JOB"),
+    (dict(MERGE_FIELDS, rope_mode=1), dict(part_count=0), "MAL_PARTITION"),
+    (dict(MERGE_FIELDS, rope_mode=1), dict(tsize=1), "MAL_TREE_JOB"),
+]
+
+
+@pytest.mark.parametrize("fields, earlier, name", ROPE_PAIRS)
+def test_rope_checks_come_last(fields, earlier, name):
+    assert model.parse_check(rope_desc(**fields), ROPE_REGS) != 0
+    assert model.parse_check(rope_desc(**dict(fields, **earlier)), ROPE_REGS) == P[name]
+
+
+def test_rope_fields_ignored_where_unused():
+    assert model.parse_check(rope_desc(), ROPE_REGS) == 0
+    # the record of index 7 ends exactly at 2^48
+    assert model.parse_check(rope_desc(rope_mode=2, rope_dim=2), ROPE_REGS) == 0
+    assert model.parse_check(rope_desc(rope_mode=0, rope_dim=3, rope_index=255), ROPE_REGS) == 0
+    merge = rope_desc(**MERGE_FIELDS, rope_mode=0, rope_dim=3, rope_index=255)
+    assert model.parse_check(merge, ROPE_REGS) == 0
+    # the low bits of ROPE_BASE read as zero
+    regs = model.Regs(pool_pages=100, page_stride=16384, rope_base=(1 << 48) - 8 * 1024 + 0xFFF)
+    assert model.parse_check(rope_desc(rope_index=7), regs) == 0
+    assert model.parse_check(rope_desc(rope_index=8), regs) == P["MAL_ROPE_RANGE"]
+
+
+def rope_case(seed, mode=1, rdim=0, dtype=FP8, d=128, length=300, steps=None, high=None,
+              index=3, page_size=16, first=0, smode=None, **fields):
+    """A case with one RoPE job over a fresh sequence; the job is returned, not submitted."""
+    case = CaseBuilder(seed)
+    smode = P["SMODE_NONE"] if dtype == BF16 else (smode or P["SMODE_HEAD"])
+    seq = case.add_sequence(length, page_size, dtype, d, smode=smode, first=first)
+    width = d >> rdim
+    if steps is None:
+        steps = case.rng.integers(0, 1 << 48, width // 2)
+    case.place_rope(index, steps, high)
+    fields = dict(dict(group=4), **fields)
+    job = case.job(seq, smode=smode, rope_mode=mode, rope_dim=rdim, rope_index=index, **fields)
+    return case, seq, job
+
+
+def job_states(result):
+    return [state for _, state in result.rows]
+
+
+def same_states(a, b):
+    return all(np.array_equal(x.o, y.o) and np.array_equal(x.poison, y.poison)
+               for x, y in zip(job_states(a), job_states(b)))
+
+
+@pytest.mark.parametrize("mode, rdim, d, dtype", [(1, 0, 128, FP8), (2, 1, 128, INT8),
+                                                  (2, 0, 256, BF16), (1, 2, 64, FP8)])
+def test_rope_decode_reads_its_record_and_meets_the_target(mode, rdim, d, dtype):
+    case, seq, job = rope_case(80 + d + mode, mode, rdim, dtype, d, length=200)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    assert result.code == 0
+    record = case.regs.rope_base + 1024 * 3
+    width = d >> rdim
+    reads = [r for r in result.reads if r[0] == P["ERR_ROPE_READ"]]
+    assert reads == [(P["ERR_ROPE_READ"], record, record + 4 * width - 1)]
+    assert (4 * width) // 32 == width // 8
+    check_against_f64(case, result)
+
+
+def test_rope_reference_needs_the_rotation():
+    case, seq, job = rope_case(85, length=64, steps=np.full(64, 1 << 44), smscale=1 / 256)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    check_against_f64(case, result)
+    job_pass, state = result.rows[0]
+    rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
+    result.desc.rope_mode = 0
+    plain = accuracy.pass_inputs(case, result, job_pass)
+    assert not np.allclose(plain[2], k)
+    wrong = accuracy.attention_f64(q, plain[2], v, scale, attend)
+    assert (np.abs(state.o[rows] - wrong) / np.abs(v).max()).max() > accuracy.TARGET_MAX
+
+
+def test_rope_partition_reads_the_record_per_loaded_pass():
+    case, seq, job = rope_case(86, 2, 1, length=400, opcode=P["JOB_PARTITION"], window=100,
+                               part_pages=8, part_count=4, kvheads=1)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    loaded = [not job_pass.empty for job_pass, _ in result.rows]
+    assert loaded == [False, False, True, True]
+    assert sum(1 for r in result.reads if r[0] == P["ERR_ROPE_READ"]) == 2
+
+
+def test_rope_record_high_bits_are_ignored():
+    rng = np.random.default_rng(87)
+    steps = rng.integers(0, 1 << 48, 64)
+    results = []
+    for high in (None, rng.integers(1, 1 << 16, 64)):
+        case, seq, job = rope_case(87, steps=steps, high=high, length=120)
+        case.submit(job)
+        case.run()
+        results.append(case.results[0])
+        if high is not None:
+            assert list(model.rope_steps(job, case.regs, case.mem)) == list(steps)
+    assert same_writes(*results) and results[0].writes
+
+
+def test_rope_energy_past_r_scores_as_without_rope():
+    """Queries that are zero on the rotated elements give the plain job's outputs."""
+    for mode, rdim in ((1, 1), (2, 2)):
+        case, seq, job = rope_case(88 + mode, mode, rdim, length=150)
+        width = 128 >> rdim
+        queries = case.mem.read(job.q_addr, 8 * 256).view("<u2").reshape(8, 128).copy()
+        queries[:, :width] = 0
+        case.mem.write(job.q_addr, queries)
+        plain = Descriptor(**{**job.__dict__, "rope_mode": 0, "rope_dim": 0})
+        case.submit(job)
+        case.submit(plain)
+        case.run()
+        assert same_writes(*case.results) and case.results[0].writes
+        # the rotation does change the key
+        key = arith.key_format(np.arange(128) % 100 + 1, FP8)
+        turned = arith.rotate_key([np.tile(part, (1, 1)) for part in key],
+                                  np.full((1, width // 2), 1 << 44), mode, width)
+        assert not np.array_equal(turned[1][0, :width], key[1][:width])
+
+
+def test_rope_zero_steps_stay_close_to_the_plain_job():
+    case, seq, job = rope_case(90, 2, 0, length=200, steps=np.zeros(64, np.int64))
+    plain = Descriptor(**{**job.__dict__, "rope_mode": 0})
+    case.submit(job)
+    case.submit(plain)
+    case.run()
+    rope_result, plain_result = case.results
+    v_max = np.abs(accuracy.pass_inputs(case, plain_result, plain_result.rows[0][0])[3]).max()
+    for a, b in zip(job_states(rope_result), job_states(plain_result)):
+        assert np.abs(a.o - b.o).max() <= 2.0 ** -9 * v_max
+    check_against_f64(case, rope_result)
+
+
+def test_rope_positions_are_absolute_in_partitions_and_windows():
+    case, seq, job = rope_case(91, 1, 0, length=700, group=2, kvheads=1)
+    steps = case.mem.read(case.regs.rope_base + 1024 * 3, 512).view("<u8").copy()
+    whole = Descriptor(**{**job.__dict__, "opcode": P["JOB_PARTITION"], "part_pages": 44,
+                          "part_count": 1})
+    whole.out_addr = case.guarded(8 * 544, 512)
+    split = Descriptor(**{**whole.__dict__, "part_pages": 5, "part_count": 9})
+    split.out_addr = case.guarded(9 * 8 * 544, 512)
+    window = Descriptor(**{**job.__dict__, "window": 77})
+    window.out_addr = case.guarded(8 * 256, 512)
+    for desc in (job, whole, split, window):
+        case.submit(desc)
+    case.submit(case.merge_job(split))
+    case.run()
+    decode, whole, split, window, merge = case.results
+    assert not any(r.code for r in case.results)
+    # one partition holding every key is the decode, bit for bit
+    assert np.array_equal(decode.rows[0][1].o, whole.rows[0][1].o)
+    v_max = np.abs(accuracy.pass_inputs(case, decode, decode.rows[0][0])[3]).max()
+    assert np.abs(merge.rows[0][1].o - decode.rows[0][1].o).max() <= 2.0 ** -9 * v_max
+    for result in (decode, window):
+        check_against_f64(case, result)
+    assert window.rows[0][0].kfirst == 700 - 77
+    assert len(steps) == 64
+
+
+def test_rope_near_the_last_position():
+    length = (1 << 24) - 1
+    case, seq, job = rope_case(92, 2, 0, BF16, 128, length=length, first=length - 70,
+                               window=60, steps=[(1 << 48) - 1, 1 << 47, 12345678901] * 21 + [3])
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    assert result.code == 0 and result.rows[0][0].klast == length - 1
+    check_against_f64(case, result)
+    positions = model.key_positions(job, result.rows[0][0])
+    assert positions[-1] == (1 << 24) - 2
+
+
+def test_rope_read_errors():
+    def run(faults, tokens=1, group=4):
+        case, seq, job = rope_case(93, 1, 1, length=90, group=group, tokens=tokens)
+        record = case.regs.rope_base + 1024 * 3
+        case.submit(job)
+        for first, last in faults(job, record):
+            case.fault(first, last)
+        case.run()
+        return case.results[0]
+
+    # R = 64: 32 words, bytes 0 to 255 of the record
+    result = run(lambda job, record: [(record + 255, record + 255)])
+    assert result.code == P["ERR_ROPE_READ"] == 0x0C and result.codes == (0x0C,)
+    entry, mask = result.completion()
+    assert bits_at(entry, 24, 8) == 0x0C and mask == 0xFFFFFFFB and not result.writes
+    assert run(lambda job, record: [(record + 256, record + 1023)]).code == 0
+    result = run(lambda job, record: [(record, record), (job.q_addr, job.q_addr)])
+    assert result.code == P["ERR_Q_READ"]
+    assert result.codes == (P["ERR_Q_READ"], P["ERR_ROPE_READ"])
+    assert result.completion()[1] == 0xFFFFFFF3
+    result = run(lambda job, record: [(record, record), (job.bt_addr, job.bt_addr)])
+    assert result.code == P["ERR_BT_READ"] and result.codes == (P["ERR_BT_READ"],)
+
+
+def test_rope_chain_tree_matches_rope_prefill():
+    case = CaseBuilder(94)
+    length, nodes = 260, 40
+    seq = case.add_sequence(length, 16, INT8, 128, heads=1)
+    case.place_rope(5, case.rng.integers(0, 1 << 48, 64))
+    rope = dict(rope_mode=2, rope_dim=1, rope_index=5)
+    pairs = [tree_pair(case, seq, accuracy.chain_tree(nodes), length - nodes + 9, 2, 4, **rope),
+             tree_pair(case, seq, accuracy.chain_tree(nodes), length - 4, 2, 4, window=100,
+                       tindex=4, **rope)]
+    case.run()
+    results = case.results
+    assert not any(r.code for r in results)
+    assert same_writes(results[0], results[1])
+    check_against_f64(case, results[0])
+    check_against_f64(case, results[2])
+    record = case.regs.mask_base + 512 * 3
+    masks = [r for r in results[0].reads if r[0] == P["ERR_MASK_READ"]]
+    assert masks == [(P["ERR_MASK_READ"], record, record + 319)]
+    assert len(pairs) == 2
+
+
+def test_rope_tree_keys_sit_at_their_depth():
+    case = CaseBuilder(95)
+    length, nodes = 150, 17
+    seq = case.add_sequence(length, 16, BF16, 64)
+    words = accuracy.random_tree(np.random.default_rng(9), nodes)
+    accuracy.place_tree(case, 0, words)
+    case.place_rope(1, case.rng.integers(0, 1 << 48, 32))
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=1, tokens=8, qpos=length - 12,
+                   tsize=nodes, rope_mode=1, rope_index=1)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    job_pass = result.rows[0][0]
+    positions = model.key_positions(job, job_pass, model.tree_words(job, case.regs, case.mem))
+    prefix = length - nodes
+    want = [j if j < prefix else prefix + bin(words[j - prefix]).count("1") - 1
+            for j in range(job_pass.kfirst, job_pass.klast + 1)]
+    assert list(positions) == want and want != list(range(job_pass.kfirst, length))
+    check_against_f64(case, result)
+    record = case.regs.mask_base
+    assert [r for r in result.reads if r[0] == P["ERR_MASK_READ"]] == [
+        (P["ERR_MASK_READ"], record, record + 159)]
+
+
+def test_rope_nan_in_a_pair_poisons_the_attending_rows():
+    case = CaseBuilder(96)
+    length = 64
+    keys = case.random_elements((1, length, 128), FP8)
+    keys[0, 60, 5] = np.nan  # element 5 pairs with 4 (interleaved)
+    seq = case.add_sequence(length, 16, FP8, 128, keys=keys)
+    case.place_rope(0, case.rng.integers(0, 1 << 48, 64))
+    job = case.job(seq, opcode=P["JOB_PREFILL"], group=1, tokens=8, qpos=56, rope_mode=1)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    poisoned = [bool((data.view("<u2") == 0x7FC0).all()) for _, data in result.writes]
+    assert poisoned == [False] * 4 + [True] * 4 and result.nonfinite
