@@ -13,6 +13,42 @@ localparam DEC_MAG_LSB = 0;
 localparam DEC_EXP_LSB = DEC_MAG_W;
 localparam DEC_SIGN_BIT = DEC_MAG_W + DEC_EXP_W;
 
+// KEY ELEMENT
+// The key format that hh_score reads, with the same value rule. A decoded element
+// maps to it exactly, its magnitude zero-extended and its exponent sign-extended.
+localparam KEY_MAG_W = 16;
+localparam KEY_EXP_W = 10;
+localparam KEY_W = 1 + KEY_EXP_W + KEY_MAG_W;
+localparam KEY_MAG_LSB = 0;
+localparam KEY_EXP_LSB = KEY_MAG_W;
+localparam KEY_SIGN_BIT = KEY_MAG_W + KEY_EXP_W;
+
+// Decoded element widened, value unchanged
+// The hiding warning is off here, because Verilator reports the function as
+// hiding itself once a module that includes this file is inlined into a
+// generate block of another.
+/* verilator lint_off VARHIDDEN */
+function [KEY_W-1:0] key_from_dec;
+  input [DEC_W-1:0] dec;
+  begin
+    key_from_dec = {
+      dec[DEC_SIGN_BIT],
+      {(KEY_EXP_W - DEC_EXP_W) {dec[DEC_EXP_LSB+DEC_EXP_W-1]}},
+      dec[DEC_EXP_LSB+:DEC_EXP_W],
+      {(KEY_MAG_W - DEC_MAG_W) {1'b0}},
+      dec[DEC_MAG_LSB+:DEC_MAG_W]
+    };
+  end
+endfunction
+/* verilator lint_on VARHIDDEN */
+
+// KEY ROTATION
+localparam RPHASE_W = 48;  // phase, in units of 2^-48 of a turn
+localparam RDELTA_W = 7;  // tree depth less node index, two's complement
+localparam RBEAT_WORDS = 4;  // 64-bit record words per M-port beat
+localparam RNODE_W = 6;  // tree node within a record
+localparam RWORD_W = 22;  // rotator word, two's complement
+
 // FP32 CONSTANTS
 localparam [31:0] FP32_MAX_POS = 32'h7F7F_FFFF;
 localparam [31:0] FP32_MAX_NEG = 32'hFF7F_FFFF;

@@ -23,6 +23,8 @@ localparam TSIZE_W = 7;  // tree size, 0 to 64
 localparam TREE_MAX = 64;  // draft tokens of a tree
 localparam MASK_REC_LOG2 = 9;  // 512-byte tree-mask records
 localparam MASK_WORD_W = 64;  // one node's bitmap
+localparam ROPE_FBEAT_W = 5;  // frequency beat within a record, R / 8 at most 32
+localparam ROPE_MBEAT_W = 4;  // bitmap beat within a tree-mask record, at most 16
 
 // PORTS
 localparam KV_DATA_W = 1024;
@@ -94,6 +96,16 @@ localparam [PS_W-1:0] PS_64 = 2'd2;
 localparam GROUP_W = 4;  // 1 to 8
 localparam TOKENS_W = 4;  // 1 to 8
 
+// KEY ROTATION CODES
+localparam RMODE_W = 2;
+localparam [RMODE_W-1:0] RMODE_NONE = 2'd0;
+localparam [RMODE_W-1:0] RMODE_INTERLEAVED = 2'd1;  // pairs (2i, 2i + 1)
+localparam [RMODE_W-1:0] RMODE_HALF = 2'd2;  // pairs (i, i + R/2)
+localparam RDIM_W = 2;
+localparam [RDIM_W-1:0] RDIM_FULL = 2'd0;  // R = d
+localparam [RDIM_W-1:0] RDIM_HALF = 2'd1;  // R = d/2
+localparam [RDIM_W-1:0] RDIM_QUARTER = 2'd2;  // R = d/4
+
 // ERROR CODES
 localparam [CODE_W-1:0] ERR_NONE = 8'h00;
 localparam [CODE_W-1:0] ERR_DESC_MALFORMED = 8'h01;
@@ -107,6 +119,7 @@ localparam [CODE_W-1:0] ERR_PS_READ = 8'h08;  // partial states of a merge
 localparam [CODE_W-1:0] ERR_OUT_WRITE = 8'h09;
 localparam [CODE_W-1:0] ERR_WATCHDOG = 8'h0A;
 localparam [CODE_W-1:0] ERR_MASK_READ = 8'h0B;  // tree-mask record
+localparam [CODE_W-1:0] ERR_ROPE_READ = 8'h0C;  // frequency record
 
 // MALFORMED-DESCRIPTOR CHECKS
 localparam [SUBCODE_W-1:0] MAL_NONE = 8'd0;
@@ -132,6 +145,10 @@ localparam [SUBCODE_W-1:0] MAL_TREE_LENGTH = 8'd19;
 localparam [SUBCODE_W-1:0] MAL_TREE_POSITION = 8'd20;
 localparam [SUBCODE_W-1:0] MAL_TREE_WINDOW = 8'd21;
 localparam [SUBCODE_W-1:0] MAL_TREE_RANGE = 8'd22;
+localparam [SUBCODE_W-1:0] MAL_ROPE_MODE = 8'd23;
+localparam [SUBCODE_W-1:0] MAL_ROPE_DIM = 8'd24;
+localparam [SUBCODE_W-1:0] MAL_ROPE_JOB = 8'd25;
+localparam [SUBCODE_W-1:0] MAL_ROPE_RANGE = 8'd26;
 
 // STREAM ITEM KINDS
 localparam KIND_W = 2;

@@ -23,11 +23,15 @@ localparam D_KVHEADS_W = 7;
 localparam D_RSVD0B_BIT = 31;
 
 localparam D_LEN_LSB = 32;  // word 1 [23:0]
-localparam D_RSVD1_LSB = 56;
-localparam D_RSVD1_W = 8;
+localparam D_ROPE_MODE_LSB = 56;  // word 1 [25:24], key rotation, 0 is none
+localparam D_ROPE_MODE_W = 2;
+localparam D_ROPE_DIM_LSB = 58;  // word 1 [27:26], rotated width code
+localparam D_ROPE_DIM_W = 2;
+localparam D_RSVD1_LSB = 60;  // word 1 [31:28]
+localparam D_RSVD1_W = 4;
 localparam D_QPOS_LSB = 64;  // word 2 [23:0], prefill only
-localparam D_RSVD2_LSB = 88;
-localparam D_RSVD2_W = 8;
+localparam D_ROPE_INDEX_LSB = 88;  // word 2 [31:24], frequency record
+localparam D_ROPE_INDEX_W = 8;
 localparam D_WINDOW_LSB = 96;  // word 3 [23:0], 0 means none
 localparam D_RSVD3_LSB = 120;
 localparam D_RSVD3_W = 8;
@@ -50,6 +54,9 @@ localparam D_Q_ADDR_LSB = 320;  // words 10 and 11
 localparam D_OUT_ADDR_LSB = 384;  // words 12 and 13
 localparam D_AUX_ADDR_LSB = 448;  // words 14 and 15
 localparam D_ADDR_FIELD_W = 64;
+
+// FREQUENCY RECORDS
+localparam ROPE_REC_LOG2 = 10;  // 1 KB records at ROPE_BASE
 
 // ALIGNMENT IN ADDRESS BITS
 localparam ALIGN_BT = 5;  // 32 bytes

@@ -9,7 +9,8 @@
 // Only the tag and reject bit of a rejected job are valid. Decode and partition
 // jobs carry len - 1 in J_QPOS (0 when len is 0), merge jobs 0 and tree jobs their
 // own QPOS. J_MADDR is the tree-mask record, MASK_BASE + 512 x TREE_INDEX, and
-// J_TSIZE is 0 outside tree jobs.
+// J_TSIZE is 0 outside tree jobs. J_RADDR is the frequency record, ROPE_BASE +
+// 1024 x ROPE_INDEX, and J_RMODE, J_RDIM and J_RADDR are 0 outside RoPE jobs.
 localparam J_TAG_LSB = 0;
 localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
 localparam J_TYPE_LSB = J_REJECT_BIT + 1;
@@ -35,7 +36,10 @@ localparam J_OUT_ADDR_LSB = J_Q_ADDR_LSB + ADDR_W;
 localparam J_AUX_ADDR_LSB = J_OUT_ADDR_LSB + ADDR_W;
 localparam J_TSIZE_LSB = J_AUX_ADDR_LSB + ADDR_W;
 localparam J_MADDR_LSB = J_TSIZE_LSB + TSIZE_W;
-localparam JOB_W = J_MADDR_LSB + ADDR_W;
+localparam J_RMODE_LSB = J_MADDR_LSB + ADDR_W;
+localparam J_RDIM_LSB = J_RMODE_LSB + RMODE_W;
+localparam J_RADDR_LSB = J_RDIM_LSB + RDIM_W;
+localparam JOB_W = J_RADDR_LSB + ADDR_W;
 
 // WALK REQUEST (hh_seq to hh_bt)
 // W_EMPTY asks for START and END with no page between them. KIND_JOB_END waits
@@ -90,8 +94,8 @@ localparam R_OADDR_LSB = R_QADDR_LSB + ADDR_W;
 localparam R_AUX_LSB = R_OADDR_LSB + ADDR_W;
 localparam R_PSTRIDE_LSB = R_AUX_LSB + ADDR_W;
 localparam R_PSTRIDE_W = 32;
-// Tree pass: R_LO and R_HI hold the pass bounds for every active row, R_MADDR the
-// bitmap word of the pass's first node, and R_PREFIX and R_WINDOW give each row's
+// Tree pass: R_LO and R_HI hold the pass bounds for every active row, R_MADDR,
+// R_MWORD and R_MLEN the bitmap burst, and R_PREFIX and R_WINDOW give each row's
 // own lower bound once its bitmap is known. These fields are valid only with
 // R_TREE, and R_TOKEN holds the token of every row in every pass.
 localparam R_TREE_BIT = R_PSTRIDE_LSB + R_PSTRIDE_W;
@@ -101,7 +105,18 @@ localparam R_WINDOW_LSB = R_PREFIX_LSB + POS_W;
 localparam R_MADDR_LSB = R_WINDOW_LSB + POS_W;
 localparam R_TOKEN_LSB = R_MADDR_LSB + ADDR_W;
 localparam R_TOKEN_W = TOKENS_W - 1;  // token of a row, 0 to 7
-localparam REC_W = R_TOKEN_LSB + NUM_ROWS * R_TOKEN_W;
+// The bitmap burst starts at R_MADDR, with R_MLEN beats minus one, and R_MWORD is
+// the word of token 0 in it. A RoPE tree pass reads every node's word from the
+// record's first one, any other tree pass only the words of its rows.
+localparam R_MWORD_LSB = R_TOKEN_LSB + NUM_ROWS * R_TOKEN_W;
+localparam R_MWORD_W = 6;
+localparam R_MLEN_LSB = R_MWORD_LSB + R_MWORD_W;
+localparam R_MLEN_W = 4;
+// RoPE pass: R_RMODE is 0 outside RoPE jobs, and R_RADDR is the frequency record.
+localparam R_RMODE_LSB = R_MLEN_LSB + R_MLEN_W;
+localparam R_RDIM_LSB = R_RMODE_LSB + RMODE_W;
+localparam R_RADDR_LSB = R_RDIM_LSB + RDIM_W;
+localparam REC_W = R_RADDR_LSB + ADDR_W;
 
 // PARTIAL-STATE RECORD
 localparam PSH_S_LSB = 0;
