@@ -74,6 +74,7 @@ module hh_cmd_chk #(
     input logic [47:0] regs_cring_base,
     input logic regs_enable,
     input logic [47:0] regs_mask_base,
+    input logic [47:0] regs_rope_base,
     input logic dispatch,
     input logic [JOB_BITS-1:0] parse_job,
     input logic [7:0] parse_code,
@@ -261,17 +262,30 @@ module hh_cmd_chk #(
   assert property (regs_mask_base != $past(regs_mask_base) |->
                    $past(sts_idle) && $past(!regs_enable));
 
+  // FREQUENCY TABLE BASE
+  a_rope_base_idle_only :
+  assert property (regs_rope_base != $past(regs_rope_base) |->
+                   $past(sts_idle) && $past(!regs_enable));
+
   // PARSED JOBS
+  localparam [RMODE_W-1:0] RMODE_RESERVED = 2'd3;
+  localparam [RDIM_W-1:0] RDIM_RESERVED = 2'd3;
+  localparam [ADDR_W:0] ROPE_REC_BYTES = 1 << ROPE_REC_LOG2;
+
   wire [TSIZE_W-1:0] job_tsize = parse_job[J_TSIZE_LSB+:TSIZE_W];
   wire [JOB_TYPE_W-1:0] job_type = parse_job[J_TYPE_LSB+:JOB_TYPE_W];
   wire [ADDR_W:0] job_mrec = {1'b0, parse_job[J_MADDR_LSB+:ADDR_W]} - {1'b0, regs_mask_base};
+  wire [RMODE_W-1:0] job_rmode = parse_job[J_RMODE_LSB+:RMODE_W];
+  wire [RDIM_W-1:0] job_rdim = parse_job[J_RDIM_LSB+:RDIM_W];
+  wire [ADDR_W-1:0] job_raddr = parse_job[J_RADDR_LSB+:ADDR_W];
+  wire [ADDR_W:0] job_rrec = {1'b0, job_raddr} - {1'b0, regs_rope_base};
 
   a_reject_has_code :
   assert property (dispatch |-> parse_job[J_REJECT_BIT] == (parse_code != ERR_NONE));
   a_subcode_malformed :
   assert property (dispatch |-> (parse_subcode != MAL_NONE) == (parse_code == ERR_DESC_MALFORMED));
   a_subcode_known :
-  assert property (dispatch |-> parse_subcode <= MAL_TREE_RANGE);
+  assert property (dispatch |-> parse_subcode <= MAL_ROPE_RANGE);
   a_tree_job_type :
   assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0) |->
                    ((job_type == JOB_PREFILL) || (job_type == JOB_PARTITION)) &&
@@ -291,6 +305,28 @@ module hh_cmd_chk #(
   a_plain_job_record :
   assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize == '0) |->
                    parse_job[J_MADDR_LSB+:ADDR_W] == '0);
+
+  // A RoPE job is a decode, prefill or partition job with a defined mode and
+  // width, and its frequency record lies whole below 2^48.
+  a_rope_job_type :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_rmode != RMODE_NONE) |->
+                   (job_type != JOB_MERGE) && (job_rmode != RMODE_RESERVED) &&
+                   (job_rdim != RDIM_RESERVED));
+  a_rope_job_record :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_rmode != RMODE_NONE) |->
+                   !job_rrec[ADDR_W] && (job_rrec[ROPE_REC_LOG2-1:0] == '0) &&
+                   (job_rrec[ADDR_W-1:ROPE_REC_LOG2] < (1 << D_ROPE_INDEX_W)) &&
+                   ({1'b0, job_raddr} + ROPE_REC_BYTES <= {1'b1, {ADDR_W{1'b0}}}));
+  a_plain_job_rope :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_rmode == RMODE_NONE) |->
+                   (job_rdim == RDIM_FULL) && (job_raddr == '0));
+  c_rope_dispatch :
+  cover property (dispatch && !parse_job[J_REJECT_BIT] && (job_rmode == RMODE_HALF));
+  c_rope_tree_dispatch :
+  cover property (dispatch && !parse_job[J_REJECT_BIT] && (job_rmode != RMODE_NONE) &&
+                  (job_tsize != '0));
+  c_rope_rejected :
+  cover property (dispatch && (parse_subcode >= MAL_ROPE_MODE));
 
 endmodule
 
@@ -364,6 +400,7 @@ bind hh_cmd hh_cmd_chk #(
     .regs_cring_base(regs_cring_base),
     .regs_enable    (regs_enable),
     .regs_mask_base (regs_mask_base),
+    .regs_rope_base (regs_rope_base),
     .dispatch       (u_jobs.dispatch),
     .parse_job      (parse_job),
     .parse_code     (parse_code),

@@ -215,6 +215,7 @@ module hh_cmd #(
   wire [RING_IDX_W-1:0] regs_cring_cons;
   wire [31:0] regs_wdog_limit;
   wire [ADDR_W-1:0] regs_mask_base;
+  wire [ADDR_W-1:0] regs_rope_base;
 
   wire fetch_valid;
   wire parse_ready;
@@ -299,6 +300,7 @@ module hh_cmd #(
       .regs_scale_stride(cmd_scale_stride),
       .regs_wdog_limit  (regs_wdog_limit),
       .regs_mask_base   (regs_mask_base),
+      .regs_rope_base   (regs_rope_base),
       .sts_idle         (sts_idle),
       .sts_draining     (jobs_draining),
       .sts_quiet        (sts_quiet),
@@ -354,6 +356,7 @@ module hh_cmd #(
       .regs_page_stride (cmd_page_stride),
       .regs_scale_stride(cmd_scale_stride),
       .regs_mask_base   (regs_mask_base),
+      .regs_rope_base   (regs_rope_base),
       .fetch_valid      (fetch_valid),
       .parse_ready      (parse_ready),
       .fetch_desc       (fetch_desc),

@@ -8,6 +8,7 @@ module hh_cmd_parse #(
     regs_page_stride,
     regs_scale_stride,
     regs_mask_base,
+    regs_rope_base,
 
     fetch_valid,
     parse_ready,
@@ -43,7 +44,7 @@ module hh_cmd_parse #(
   localparam [SHIFT_W-1:0] SCALE_LOG2 = 2;  // one FP32 scale
   localparam [D_TSIZE_W-1:0] MAX_TREE = TREE_MAX;
   localparam [POS_W-1:0] TREE_WINDOW_MAX = TREE_MAX;  // windows 1 to 64 could cut a tree key
-  localparam integer NUM_CHECKS = {{(32 - SUBCODE_W) {1'b0}}, MAL_TREE_RANGE};
+  localparam integer NUM_CHECKS = {{(32 - SUBCODE_W) {1'b0}}, MAL_ROPE_RANGE};
 
   input clk;
   input rst_n;
@@ -51,6 +52,7 @@ module hh_cmd_parse #(
   input [31:0] regs_page_stride;
   input [31:0] regs_scale_stride;
   input [ADDR_W-1:0] regs_mask_base;
+  input [ADDR_W-1:0] regs_rope_base;
 
   input fetch_valid;
   output parse_ready;
@@ -91,6 +93,9 @@ module hh_cmd_parse #(
   wire [KVH_W-1:0] kv_first = d[D_KVFIRST_LSB+:KVH_W];
   wire [D_TSIZE_W-1:0] tree_size = d[D_TSIZE_LSB+:D_TSIZE_W];
   wire [D_TINDEX_W-1:0] tree_index = d[D_TINDEX_LSB+:D_TINDEX_W];
+  wire [RMODE_W-1:0] rope_mode = d[D_ROPE_MODE_LSB+:D_ROPE_MODE_W];
+  wire [RDIM_W-1:0] rope_dim = d[D_ROPE_DIM_LSB+:D_ROPE_DIM_W];
+  wire [D_ROPE_INDEX_W-1:0] rope_index = d[D_ROPE_INDEX_LSB+:D_ROPE_INDEX_W];
   wire [D_ADDR_FIELD_W-1:0] bt_addr = d[D_BT_ADDR_LSB+:D_ADDR_FIELD_W];
   wire [D_ADDR_FIELD_W-1:0] q_addr = d[D_Q_ADDR_LSB+:D_ADDR_FIELD_W];
   wire [D_ADDR_FIELD_W-1:0] out_addr = d[D_OUT_ADDR_LSB+:D_ADDR_FIELD_W];
@@ -102,6 +107,8 @@ module hh_cmd_parse #(
   wire is_merge = (opcode == {1'b0, JOB_MERGE});
   wire tree_set = (tree_size != {D_TSIZE_W{1'b0}});
   wire is_tree = (is_prefill || is_partition) && tree_set;
+  wire rope_set = (rope_mode != RMODE_NONE);
+  wire is_rope = (is_decode || is_prefill || is_partition) && rope_set;
 
   // STAGE 1 CHECKS
   reg [TOKENS_W-1:0] max_tokens;
@@ -150,7 +157,6 @@ module hh_cmd_parse #(
       (aux_used && (aux_addr[D_ADDR_FIELD_W-1:ADDR_W] != 16'd0));
   wire bad_reserved = (d[D_RSVD0_LSB+:D_RSVD0_W] != {D_RSVD0_W{1'b0}}) || d[D_RSVD0B_BIT] ||
       (d[D_RSVD1_LSB+:D_RSVD1_W] != {D_RSVD1_W{1'b0}}) ||
-      (d[D_RSVD2_LSB+:D_RSVD2_W] != {D_RSVD2_W{1'b0}}) ||
       (d[D_RSVD3_LSB+:D_RSVD3_W] != {D_RSVD3_W{1'b0}}) ||
       (d[D_RSVD7_LSB+:D_RSVD7_W] != {D_RSVD7_W{1'b0}}) || d[D_RSVD7B_BIT];
 
@@ -165,6 +171,17 @@ module hh_cmd_parse #(
   wire bad_tree_length = is_tree && ({{(POS_W - D_TSIZE_W) {1'b0}}, tree_size} > length);
   wire bad_tree_window = is_tree && (window != {POS_W{1'b0}}) && (window <= TREE_WINDOW_MAX);
   wire bad_tree_range = is_tree && tree_rec[ADDR_W];
+
+  // ROPE CHECKS
+  // As for tree records, the 1 KB record ends past 2^48 exactly when its
+  // address carries into bit 48.
+  wire [ADDR_W:0] rope_rec = {1'b0, regs_rope_base} + {
+    {(ADDR_W + 1 - D_ROPE_INDEX_W - ROPE_REC_LOG2) {1'b0}}, rope_index, {ROPE_REC_LOG2{1'b0}}
+  };
+  wire bad_rope_mode = (rope_mode == CODE_UNUSED);
+  wire bad_rope_dim = is_rope && (rope_dim == CODE_UNUSED);
+  wire bad_rope_job = is_merge && rope_set;
+  wire bad_rope_range = is_rope && rope_rec[ADDR_W];
 
   // Slice bytes are (first + heads) << (log2 PS + log2 d + log2 element bytes).
   wire [SHIFT_W-1:0] ps_log2 = {2'b00, page_size} + PS_LOG2_MIN;
@@ -214,6 +231,7 @@ module hh_cmd_parse #(
   reg is_tree_s1;
   reg [POS_W:0] tree_end_s1;
   reg [4:0] tree_s1;  // checks TREE_SIZE to TREE_RANGE, position left out
+  reg [3:0] rope_s1;  // checks ROPE_MODE to ROPE_RANGE in order
   reg [JOB_W-1:0] job_s1;
   reg is_partition_s1;
   reg aux_used_s1;
@@ -255,6 +273,9 @@ module hh_cmd_parse #(
   assign job_fields[J_AUX_ADDR_LSB+:ADDR_W] = aux_addr[ADDR_W-1:0];
   assign job_fields[J_TSIZE_LSB+:TSIZE_W] = is_tree ? tree_size : {TSIZE_W{1'b0}};
   assign job_fields[J_MADDR_LSB+:ADDR_W] = is_tree ? tree_rec[ADDR_W-1:0] : {ADDR_W{1'b0}};
+  assign job_fields[J_RMODE_LSB+:RMODE_W] = is_rope ? rope_mode : RMODE_NONE;
+  assign job_fields[J_RDIM_LSB+:RDIM_W] = is_rope ? rope_dim : RDIM_FULL;
+  assign job_fields[J_RADDR_LSB+:ADDR_W] = is_rope ? rope_rec[ADDR_W-1:0] : {ADDR_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,6 +328,7 @@ module hh_cmd_parse #(
       is_tree_s1 <= is_tree;
       tree_end_s1 <= tree_end;
       tree_s1 <= {bad_tree_range, bad_tree_window, bad_tree_length, bad_tree_job, bad_tree_size};
+      rope_s1 <= {bad_rope_range, bad_rope_job, bad_rope_dim, bad_rope_mode};
       job_s1 <= job_fields;
     end
   end
@@ -333,6 +355,7 @@ module hh_cmd_parse #(
   wire bad_scale = !is_merge_s1 && per_token_s1 && (scale_bytes > regs_scale_stride);
 
   wire [NUM_CHECKS-1:0] failed = {
+    rope_s1,
     tree_s1[4:3],
     bad_tree_position,
     tree_s1[2:0],

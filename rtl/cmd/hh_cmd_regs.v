@@ -38,6 +38,7 @@ module hh_cmd_regs (
     regs_scale_stride,
     regs_wdog_limit,
     regs_mask_base,
+    regs_rope_base,
 
     sts_idle,
     sts_draining,
@@ -107,6 +108,7 @@ module hh_cmd_regs (
   output [31:0] regs_scale_stride;
   output [31:0] regs_wdog_limit;
   output [ADDR_W-1:0] regs_mask_base;
+  output [ADDR_W-1:0] regs_rope_base;
 
   // ENGINE STATE
   input sts_idle;
@@ -146,6 +148,7 @@ module hh_cmd_regs (
   reg [31:8] scale_stride_q;  // multiple of 256
   reg [31:0] wdog_limit_q;
   reg [ADDR_W-1:12] mask_base_q;  // 4 KB aligned
+  reg [ADDR_W-1:12] rope_base_q;  // 4 KB aligned
   reg quiesced_q;
 
   // PORT CAPTURE
@@ -236,6 +239,7 @@ module hh_cmd_regs (
       REG_VSCALE_BASE_LO, REG_VSCALE_BASE_HI: idle_only = 1'b1;
       REG_SCALE_STRIDE, REG_WDOG_LIMIT: idle_only = 1'b1;
       REG_MASK_BASE_LO, REG_MASK_BASE_HI: idle_only = 1'b1;
+      REG_ROPE_BASE_LO, REG_ROPE_BASE_HI: idle_only = 1'b1;
       default: idle_only = 1'b0;
     endcase
   end
@@ -299,6 +303,7 @@ module hh_cmd_regs (
       scale_stride_q <= {24{1'b0}};
       wdog_limit_q   <= 32'd0;
       mask_base_q    <= {(ADDR_W - 12) {1'b0}};
+      rope_base_q    <= {(ADDR_W - 12) {1'b0}};
     end else if (write_apply) begin
       case (aw_addr_q)
         REG_CTRL: begin
@@ -328,6 +333,8 @@ module hh_cmd_regs (
         REG_WDOG_LIMIT:     wdog_limit_q <= wd;
         REG_MASK_BASE_LO:   mask_base_q[31:12] <= wd[31:12];
         REG_MASK_BASE_HI:   mask_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
+        REG_ROPE_BASE_LO:   rope_base_q[31:12] <= wd[31:12];
+        REG_ROPE_BASE_HI:   rope_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
         default:            ;
       endcase
     end
@@ -442,6 +449,8 @@ module hh_cmd_regs (
       REG_CWERR_COUNT:    read_word = cwerr_count_q;
       REG_JOBS_DONE:      read_word = cmpl_jobs_done;
       REG_JOBS_FAILED:    read_word = cmpl_jobs_failed;
+      REG_ROPE_BASE_LO:   read_word = {rope_base_q[31:12], 12'd0};
+      REG_ROPE_BASE_HI:   read_word = {16'd0, rope_base_q[ADDR_W-1:32]};
       default:            read_word = {AXL_DATA_W{1'b0}};
     endcase
   end
@@ -490,5 +499,6 @@ module hh_cmd_regs (
   assign regs_scale_stride = {scale_stride_q, 8'd0};
   assign regs_wdog_limit   = wdog_limit_q;
   assign regs_mask_base    = {mask_base_q, 12'd0};
+  assign regs_rope_base    = {rope_base_q, 12'd0};
 
 endmodule
