@@ -183,8 +183,8 @@ module hh_seq_chk #(
   typedef logic [KEY_BITS-1:0] key_t;
 
   logic [JOB_W-1:0] job_q;
-  logic [KVH_W:0] exp_kvidx_q;
-  logic [PART_W:0] exp_part_q;
+  logic [  KVH_W:0] exp_kvidx_q;
+  logic [ PART_W:0] exp_part_q;
 
   always_ff @(posedge clk) begin
     if (job_take) job_q <= cmd_job;
@@ -203,6 +203,8 @@ module hh_seq_chk #(
   wire [POS_W-1:0] job_window = job_q[J_WINDOW_LSB+:POS_W];
   wire [TOKENS_W-1:0] job_tokens = job_q[J_TOKENS_LSB+:TOKENS_W];
   wire [GROUP_W-1:0] job_group = job_q[J_GROUP_LSB+:GROUP_W];
+  wire [RMODE_W-1:0] job_rmode = job_q[J_RMODE_LSB+:RMODE_W];
+  wire job_rope_tree = job_is_tree && (job_rmode != RMODE_NONE);
 
   key_t dim;
   key_t page_size;
@@ -252,8 +254,7 @@ module hh_seq_chk #(
       exp_kvidx_q <= '0;
       exp_part_q  <= (PART_W + 1)'(cmd_job[J_PART_FIRST_LSB+:PART_W]);
     end else if (seq_pass_push) begin
-      if (!job_is_part ||
-          (exp_part_q == (PART_W + 1)'(job_part_first) + job_part_count - 1)) begin
+      if (!job_is_part || (exp_part_q == (PART_W + 1)'(job_part_first) + job_part_count - 1)) begin
         exp_kvidx_q <= exp_kvidx_q + 1'b1;
         exp_part_q  <= (PART_W + 1)'(job_part_first);
       end else begin
@@ -332,9 +333,40 @@ module hh_seq_chk #(
     seq_pass_push && job_is_tree |->
       seq_rec[R_TREE_BIT] && (seq_rec[R_TSIZE_LSB+:TSIZE_W] == job_tsize) &&
       (key_t'(seq_rec[R_PREFIX_LSB+:POS_W]) == prefix) &&
-      (seq_rec[R_WINDOW_LSB+:POS_W] == job_window) &&
+      (seq_rec[R_WINDOW_LSB+:POS_W] == job_window));
+
+  // BITMAP BURST
+  // A RoPE tree pass reads the words of all N nodes from the record's first, any
+  // other tree pass the words of its T nodes from the first node's.
+  key_t node;
+  key_t mask_first;
+  key_t mask_last;
+  always_comb begin
+    node = key_t'(job_qpos) - prefix;
+    mask_first = job_rope_tree ? '0 : node;
+    mask_last = job_rope_tree ? key_t'(job_tsize) - 1 : node + key_t'(job_tokens) - 1;
+  end
+
+  a_tree_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_tree |->
       (seq_rec[R_MADDR_LSB+:ADDR_W] == ADDR_W'(key_t'(job_q[J_MADDR_LSB+:ADDR_W]) +
-      8 * (key_t'(job_qpos) - prefix))));
+      8 * mask_first)) &&
+      (key_t'(seq_rec[R_MLEN_LSB+:R_MLEN_W]) == mask_last / 4 - mask_first / 4) &&
+      (key_t'(seq_rec[R_MWORD_LSB+:R_MWORD_W]) == node - (mask_first / 4) * 4));
+
+  // ROTATION FIELDS
+  a_rope_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> (seq_rec[R_RMODE_LSB+:RMODE_W] == job_rmode) &&
+      (seq_rec[R_RDIM_LSB+:RDIM_W] == job_q[J_RDIM_LSB+:RDIM_W]) &&
+      (seq_rec[R_RADDR_LSB+:ADDR_W] == job_q[J_RADDR_LSB+:ADDR_W]));
+
+  a_rope_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && (job_rmode != RMODE_NONE) |-> !job_is_merge &&
+      (job_rmode != 2'd3) && (job_q[J_RDIM_LSB+:RDIM_W] != 2'd3) &&
+      (job_q[J_RADDR_LSB+:10] == '0));
 
   a_tree_rows_equal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -374,6 +406,10 @@ module hh_seq_chk #(
   c_tree_pass_tokens :
   cover property (@(posedge clk) disable iff (!rst_n)
     seq_pass_push && seq_rec[R_TREE_BIT] && (seq_rec[R_TOKENS_LSB+:TOKENS_W] > 4'd1));
+
+  c_rope_tree_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_rope_tree && !seq_rec[R_EMPTY_BIT] && (job_tsize > 7'd8));
 
   c_merge_tokens :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -114,10 +114,14 @@ module hh_seq #(
   wire [TSIZE_W-1:0] seq_tsize = seq_job_q[J_TSIZE_LSB+:TSIZE_W];
   wire [ADDR_W-1:MASK_REC_LOG2] seq_mrec =
       seq_job_q[J_MADDR_LSB+MASK_REC_LOG2+:ADDR_W-MASK_REC_LOG2];
+  wire [RMODE_W-1:0] seq_rmode = seq_job_q[J_RMODE_LSB+:RMODE_W];
+  wire [RDIM_W-1:0] seq_rdim = seq_job_q[J_RDIM_LSB+:RDIM_W];
+  wire [ADDR_W-1:0] seq_raddr = seq_job_q[J_RADDR_LSB+:ADDR_W];
 
   wire seq_is_part = (seq_type == JOB_PARTITION);
   wire seq_is_merge = (seq_type == JOB_MERGE);
   wire seq_is_tree = (seq_tsize != {TSIZE_W{1'b0}});
+  wire seq_rope_tree = seq_is_tree && (seq_rmode != RMODE_NONE);
 
   // Page shift is 4 to 6 and the head-dimension shift 6 to 8.
   wire [2:0] seq_page_shift = 3'd4 + {1'b0, seq_ps};
@@ -186,10 +190,18 @@ module hh_seq #(
   reg [19:0] seq_rowstride_s2;  // bytes of one row group of queries
   reg [R_PSTRIDE_W-1:0] seq_pstride_s2;
   reg [ADDR_W-1:0] seq_tree_maddr_s2;
+  reg [R_MWORD_W-1:0] seq_tree_mword_s2;
+  reg [R_MLEN_W-1:0] seq_tree_mlen_s2;
 
   // A tree job's first node is QPOS - PREFIX, below 64, and its record is 512-byte
-  // aligned, so the node's bitmap address needs no adder.
+  // aligned, so the node's bitmap address needs no adder. A RoPE tree pass reads
+  // the words of all N nodes, which give the positions of its tree keys.
   wire [NODE_W-1:0] seq_node = seq_qpos[NODE_W-1:0] - seq_prefix_s1[NODE_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */  // lanes of the last words
+  wire [NODE_W-1:0] seq_last_word = {{(NODE_W - 2) {1'b0}}, seq_node[1:0]}
+      + {{(NODE_W - TOKENS_W) {1'b0}}, seq_tokens} - 1'b1;
+  wire [NODE_W-1:0] seq_last_node = seq_tsize[NODE_W-1:0] - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Every row of a tree job takes its lower bound from PREFIX.
   always @(posedge clk) begin
@@ -197,7 +209,15 @@ module hh_seq #(
       seq_pos_s2[i*POS_W+:POS_W] <= seq_is_tree ? seq_prefix_s1
           : seq_qpos + {{(POS_W - TOKENS_W) {1'b0}}, seq_token_s1[i*TOKENS_W+:TOKENS_W]};
     end
-    seq_tree_maddr_s2 <= {seq_mrec, seq_node, {MASK_WORD_LOG2{1'b0}}};
+    if (seq_rope_tree) begin
+      seq_tree_maddr_s2 <= {seq_mrec, {NODE_W{1'b0}}, {MASK_WORD_LOG2{1'b0}}};
+      seq_tree_mword_s2 <= seq_node;
+      seq_tree_mlen_s2  <= seq_last_node[NODE_W-1:2];
+    end else begin
+      seq_tree_maddr_s2 <= {seq_mrec, seq_node, {MASK_WORD_LOG2{1'b0}}};
+      seq_tree_mword_s2 <= {{(R_MWORD_W - 2) {1'b0}}, seq_node[1:0]};
+      seq_tree_mlen_s2  <= seq_last_word[NODE_W-1:2];
+    end
     seq_active_s2 <= seq_active_s1;
     seq_wm1_s2 <= seq_wm1_s1;
     seq_win_on_s2 <= seq_win_on_s1;
@@ -605,6 +625,11 @@ module hh_seq #(
     for (i = 0; i < NUM_ROWS; i = i + 1) begin
       seq_rec[R_TOKEN_LSB+i*R_TOKEN_W+:R_TOKEN_W] = seq_token_s1[i*TOKENS_W+:R_TOKEN_W];
     end
+    seq_rec[R_MWORD_LSB+:R_MWORD_W] = seq_tree_mword_s2;
+    seq_rec[R_MLEN_LSB+:R_MLEN_W] = seq_tree_mlen_s2;
+    seq_rec[R_RMODE_LSB+:RMODE_W] = seq_rmode;
+    seq_rec[R_RDIM_LSB+:RDIM_W] = seq_rdim;
+    seq_rec[R_RADDR_LSB+:ADDR_W] = seq_raddr;
   end
 
   // WALK REQUEST
