@@ -47,9 +47,27 @@ module hh_deq_chk #(
     input logic [            1:0] deq_fault_tag,
     input logic [            7:0] deq_fault_code,
     input logic                   deq_rsp_mask,
+    input logic                   deq_rsp_freq,
     input logic                   deq_issue_mask,
+    input logic                   deq_issue_freq,
     input logic [           11:5] deq_mask_addr,
-    input logic [            1:0] deq_mask_len,
+    input logic [            3:0] deq_mask_len,
+    input logic [           47:0] deq_rec_maddr,
+    input logic [            3:0] deq_rec_mlen,
+    input logic [            1:0] deq_rec_hd,
+    input logic [            1:0] deq_rec_rmode,
+    input logic [            1:0] deq_rec_rdim,
+    input logic [           47:0] deq_rec_raddr,
+    input logic                   deq_rope_cfg_we,
+    input logic                   deq_rope_cfg_bank,
+    input logic                   deq_rope_f_we,
+    input logic                   deq_rope_f_bank,
+    input logic [            4:0] deq_rope_f_beat,
+    input logic                   deq_rope_map_we,
+    input logic                   deq_rope_map_bank,
+    input logic [            3:0] deq_rope_map_beat,
+    input logic [            1:0] deq_rec_tag,
+    input logic [            2:0] deq_rec_type,
     input logic                   deq_rec_tree,
     input logic                   deq_rec_empty,
     input logic [            6:0] deq_rec_tsize,
@@ -63,6 +81,7 @@ module hh_deq_chk #(
 );
 
   `include "hh_defs.vh"
+  `include "hh_desc.vh"
   `include "hh_arith.vh"
   `include "hh_pipe.vh"
 
@@ -151,7 +170,7 @@ module hh_deq_chk #(
 
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deq_m_arvalid |-> (deq_m_araddr[4:0] == 5'd0) && (deq_m_arlen <= 8'd15) &&
+    deq_m_arvalid |-> (deq_m_araddr[4:0] == 5'd0) && (deq_m_arlen <= 8'd31) &&
       ({1'b0, deq_m_araddr[11:5]} + {1'b0, deq_m_arlen[6:0]} < 9'd128));
 
   a_no_read_after_abort :
@@ -196,18 +215,66 @@ module hh_deq_chk #(
   a_pop_has_record :
   assert property (@(posedge clk) disable iff (!rst_n) deq_rec_pop |-> seq_deq_rec_valid);
 
-  // TREE-MASK BURSTS
-  // One to three beats inside one 4 KB page
+  // TREE-MASK AND FREQUENCY BURSTS
+  // The record popped last is the one whose bursts are issued. A RoPE tree pass
+  // reads the words of all N nodes from its record's first word, any other tree
+  // pass one to three beats, and a RoPE pass R / 8 beats of its frequency record.
+  logic [47:0] iss_maddr;
+  logic [3:0] iss_mlen;
+  logic iss_rope;
+  logic iss_tree;
+  logic [6:0] iss_tsize;
+  logic [47:0] iss_raddr;
+  logic [5:0] iss_fbeats;
+
+  always_ff @(posedge clk) begin
+    if (deq_rec_pop) begin
+      iss_maddr  <= deq_rec_maddr;
+      iss_mlen   <= deq_rec_mlen;
+      iss_rope   <= (deq_rec_rmode != 2'd0);
+      iss_tree   <= deq_rec_tree;
+      iss_tsize  <= deq_rec_tsize;
+      iss_raddr  <= deq_rec_raddr;
+      iss_fbeats <= 6'(((64 << deq_rec_hd) >> deq_rec_rdim) / 8);
+    end
+  end
+
   a_mask_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deq_issue_mask |-> (deq_mask_len <= 2'd2) &&
-      ({1'b0, deq_mask_addr} + {6'd0, deq_mask_len} < 8'd128));
+    deq_issue_mask |-> iss_tree && (deq_mask_addr == iss_maddr[11:5]) &&
+      (deq_mask_len == iss_mlen) && ({1'b0, deq_mask_addr} + {4'd0, deq_mask_len} < 8'd128));
+
+  a_mask_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_issue_mask && !iss_rope |-> (deq_mask_len <= 4'd2));
+
+  a_mask_all_nodes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_issue_mask && iss_rope |-> (iss_maddr[8:0] == 9'd0) &&
+      (7'(deq_mask_len) == (iss_tsize + 7'd3) / 7'd4 - 7'd1));
+
+  a_freq_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_issue_freq |=> deq_m_arvalid && iss_rope && (deq_m_araddr == iss_raddr) &&
+      (deq_m_araddr[9:0] == 10'd0) && (deq_m_arlen == 8'(iss_fbeats) - 8'd1));
+
+  int unsigned freq_issued;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) freq_issued <= 0;
+    else if (deq_rec_pop) freq_issued <= 0;
+    else if (deq_issue_freq) freq_issued <= freq_issued + 1;
+  end
+
+  a_freq_once :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_issue_freq |-> (freq_issued == 0));
 
   a_fault_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     deq_fault_valid |-> (deq_fault_code == ($past(
       deq_rsp_mask
-  ) ? ERR_MASK_READ : ERR_Q_READ)));
+  ) ? ERR_MASK_READ : $past(
+      deq_rsp_freq
+  ) ? ERR_ROPE_READ : ERR_Q_READ)));
 
   // TREE-MASK ROWS
   // Pass n uses bank n mod 2, counted at the record pop and at the gate's START.
@@ -287,6 +354,99 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     deq_tree_done |-> deq_slot_valid[deq_tree_done_slot]);
 
+  // ROTATION BANK WRITES
+  // Every pass record writes its settings to its bank in pass order. A RoPE pass
+  // that loads has written beats 0 to R / 8 - 1 of its frequency record, and on a
+  // tree the bitmap beats of all N nodes, by the time it earns its credit.
+  typedef struct packed {
+    logic [1:0] tag;
+    logic bank;
+    logic rope;
+    logic loads;
+    logic tree;
+    logic [5:0] fbeats;
+    logic [4:0] mbeats;
+  } load_t;
+
+  logic cfg_bank;
+  logic cfg_rope[2];
+  logic [5:0] cfg_fbeats[2];
+  logic [4:0] cfg_mbeats[2];
+  logic [31:0] f_written[2];
+  logic [15:0] map_written[2];
+  load_t load_queue[$];
+  load_t load_head;
+  load_t load_pop;
+
+  always_comb begin
+    load_pop.tag = deq_rec_tag;
+    load_pop.bank = pop_bank;
+    load_pop.rope = (deq_rec_rmode != 2'd0);
+    load_pop.loads = !deq_rec_empty && (deq_rec_type != 3'd4);
+    load_pop.tree = deq_rec_tree;
+    load_pop.fbeats = 6'(((64 << deq_rec_hd) >> deq_rec_rdim) / 8);
+    load_pop.mbeats = 5'((deq_rec_tsize + 7'd3) / 7'd4);
+    load_head = (load_queue.size() != 0) ? load_queue[0] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_bank <= 1'b0;
+      load_queue.delete();
+    end else begin
+      if (deq_rope_cfg_we) begin
+        cfg_bank <= !cfg_bank;
+        f_written[deq_rope_cfg_bank] <= '0;
+        map_written[deq_rope_cfg_bank] <= '0;
+      end
+      if (deq_rope_f_we) f_written[deq_rope_f_bank][deq_rope_f_beat] <= 1'b1;
+      if (deq_rope_map_we) map_written[deq_rope_map_bank][deq_rope_map_beat] <= 1'b1;
+      if (deq_rec_pop) begin
+        load_queue.push_back(load_pop);
+        cfg_rope[pop_bank]   <= load_pop.rope;
+        cfg_fbeats[pop_bank] <= load_pop.fbeats;
+        cfg_mbeats[pop_bank] <= load_pop.tree ? load_pop.mbeats : 5'd0;
+      end
+      if (deq_q_loaded && (load_queue.size() != 0)) void'(load_queue.pop_front());
+    end
+  end
+
+  a_cfg_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_rec_pop |=> deq_rope_cfg_we && (deq_rope_cfg_bank == $past(
+      pop_bank
+  )));
+
+  a_cfg_order :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_cfg_we |-> (deq_rope_cfg_bank == cfg_bank));
+
+  a_freq_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_rope_f_we |-> cfg_rope[deq_rope_f_bank] && deq_bank_busy[deq_rope_f_bank] &&
+      (6'(deq_rope_f_beat) < cfg_fbeats[deq_rope_f_bank]));
+
+  a_map_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_rope_map_we |-> cfg_rope[deq_rope_map_bank] && deq_bank_busy[deq_rope_map_bank] &&
+      (5'(deq_rope_map_beat) < cfg_mbeats[deq_rope_map_bank]));
+
+  a_freq_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_q_loaded && load_head.rope && load_head.loads && !cmd_abort[load_head.tag] &&
+      !faulted[load_head.tag]) |->
+      (f_written[load_head.bank] == ((64'd1 << load_head.fbeats) - 1)) &&
+      (!load_head.tree || (map_written[load_head.bank] == ((32'd1 << load_head.mbeats) - 1))));
+
+  a_loaded_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_q_loaded |-> (load_queue.size() != 0));
+
+  c_freq_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    deq_q_loaded && load_head.rope && load_head.loads && load_head.tree && (load_head.mbeats == 5'd16));
+
+  c_freq_error :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_fault_valid && (deq_fault_code == ERR_ROPE_READ));
+
   // KNOWN CONTROL
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -316,7 +476,17 @@ bind hh_deq hh_deq_chk #(
     .deq_issue_tag     (u_qload.deq_cur_tag_q),
     .deq_rsp_tag       (u_qload.deq_rsp_tag),
     .deq_rsp_mask      (u_qload.deq_bf_mask),
+    .deq_rsp_freq      (u_qload.deq_bf_freq),
     .deq_issue_mask    (u_qload.deq_issue_mask),
+    .deq_issue_freq    (u_qload.deq_issue_freq),
+    .deq_rec_maddr     (seq_deq_rec[R_MADDR_LSB+:ADDR_W]),
+    .deq_rec_mlen      (seq_deq_rec[R_MLEN_LSB+:R_MLEN_W]),
+    .deq_rec_hd        (seq_deq_rec[R_HD_LSB+:HD_W]),
+    .deq_rec_rmode     (seq_deq_rec[R_RMODE_LSB+:RMODE_W]),
+    .deq_rec_rdim      (seq_deq_rec[R_RDIM_LSB+:RDIM_W]),
+    .deq_rec_raddr     (seq_deq_rec[R_RADDR_LSB+:ADDR_W]),
+    .deq_rec_tag       (seq_deq_rec[R_TAG_LSB+:TAG_W]),
+    .deq_rec_type      (seq_deq_rec[R_TYPE_LSB+:JOB_TYPE_W]),
     .deq_mask_addr     (u_qload.deq_cur_maddr_q[11:5]),
     .deq_mask_len      (u_qload.deq_cur_mlen_q),
     .deq_rec_tree      (seq_deq_rec[R_TREE_BIT]),

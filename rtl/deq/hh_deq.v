@@ -29,6 +29,23 @@ module hh_deq #(
     deq_tree_bank,
     deq_tree_bitmap,
     deq_tree_lo,
+    deq_rope_cfg_we,
+    deq_rope_cfg_bank,
+    deq_rope_cfg_mode,
+    deq_rope_cfg_dim,
+    deq_rope_cfg_hd,
+    deq_rope_cfg_kfirst,
+    deq_rope_cfg_tree,
+    deq_rope_cfg_prefix,
+    deq_rope_cfg_tsize,
+    deq_rope_f_we,
+    deq_rope_f_bank,
+    deq_rope_f_beat,
+    deq_rope_f_data,
+    deq_rope_map_we,
+    deq_rope_map_bank,
+    deq_rope_map_beat,
+    deq_rope_map_data,
     kvf_k_valid,
     kvf_k_kind,
     kvf_k_tag,
@@ -99,6 +116,25 @@ module hh_deq #(
   output deq_tree_bank;
   output [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
   output [NUM_ROWS*POS_W-1:0] deq_tree_lo;
+
+  // ROTATION BANK WRITES
+  output deq_rope_cfg_we;
+  output deq_rope_cfg_bank;
+  output [RMODE_W-1:0] deq_rope_cfg_mode;
+  output [RDIM_W-1:0] deq_rope_cfg_dim;
+  output [HD_W-1:0] deq_rope_cfg_hd;
+  output [POS_W-1:0] deq_rope_cfg_kfirst;
+  output deq_rope_cfg_tree;
+  output [POS_W-1:0] deq_rope_cfg_prefix;
+  output [TSIZE_W-1:0] deq_rope_cfg_tsize;
+  output deq_rope_f_we;
+  output deq_rope_f_bank;
+  output [ROPE_FBEAT_W-1:0] deq_rope_f_beat;
+  output [M_DATA_W-1:0] deq_rope_f_data;
+  output deq_rope_map_we;
+  output deq_rope_map_bank;
+  output [ROPE_MBEAT_W-1:0] deq_rope_map_beat;
+  output [M_DATA_W-1:0] deq_rope_map_data;
 
   // KEYS AND VALUES IN
   input kvf_k_valid;
@@ -223,41 +259,58 @@ module hh_deq #(
   hh_deq_qload #(
       .NUM_ROWS(NUM_ROWS)
   ) u_qload (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cmd_abort        (cmd_abort),
-      .seq_deq_rec_valid(seq_deq_rec_valid),
-      .deq_rec_pop      (deq_rec_pop),
-      .seq_deq_rec      (seq_deq_rec),
-      .deq_m_arvalid    (deq_m_arvalid),
-      .mp_deq_arready   (mp_deq_arready),
-      .deq_m_araddr     (deq_m_araddr),
-      .deq_m_arlen      (deq_m_arlen),
-      .mp_deq_rvalid    (mp_deq_rvalid),
-      .mp_deq_rdata     (mp_deq_rdata),
-      .mp_deq_rresp     (mp_deq_rresp),
-      .mp_deq_rlast     (mp_deq_rlast),
-      .deq_q_we         (deq_q_we),
-      .deq_q_bank       (deq_q_bank),
-      .deq_q_row        (deq_q_row),
-      .deq_q_beat       (deq_q_beat),
-      .deq_q_data       (deq_q_data),
-      .deq_q_nonfinite  (deq_q_nonfinite),
-      .deq_q_loaded     (deq_q_loaded),
-      .score_bank_free  (score_bank_free),
-      .deq_tree_we      (deq_tree_we),
-      .deq_tree_bank    (deq_tree_bank),
-      .deq_tree_bitmap  (deq_tree_bitmap),
-      .deq_tree_lo      (deq_tree_lo),
-      .deq_ld_tag       (deq_ld_tag),
-      .deq_ld_dtype     (deq_ld_dtype),
-      .deq_ld_smode     (deq_ld_smode),
-      .deq_ld_smscale   (deq_ld_smscale),
-      .deq_ld_kscale    (deq_ld_kscale),
-      .deq_ld_vscale    (deq_ld_vscale),
-      .deq_fault_valid  (deq_fault_valid),
-      .deq_fault_tag    (deq_fault_tag),
-      .deq_fault_code   (deq_fault_code)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_abort          (cmd_abort),
+      .seq_deq_rec_valid  (seq_deq_rec_valid),
+      .deq_rec_pop        (deq_rec_pop),
+      .seq_deq_rec        (seq_deq_rec),
+      .deq_m_arvalid      (deq_m_arvalid),
+      .mp_deq_arready     (mp_deq_arready),
+      .deq_m_araddr       (deq_m_araddr),
+      .deq_m_arlen        (deq_m_arlen),
+      .mp_deq_rvalid      (mp_deq_rvalid),
+      .mp_deq_rdata       (mp_deq_rdata),
+      .mp_deq_rresp       (mp_deq_rresp),
+      .mp_deq_rlast       (mp_deq_rlast),
+      .deq_q_we           (deq_q_we),
+      .deq_q_bank         (deq_q_bank),
+      .deq_q_row          (deq_q_row),
+      .deq_q_beat         (deq_q_beat),
+      .deq_q_data         (deq_q_data),
+      .deq_q_nonfinite    (deq_q_nonfinite),
+      .deq_q_loaded       (deq_q_loaded),
+      .score_bank_free    (score_bank_free),
+      .deq_tree_we        (deq_tree_we),
+      .deq_tree_bank      (deq_tree_bank),
+      .deq_tree_bitmap    (deq_tree_bitmap),
+      .deq_tree_lo        (deq_tree_lo),
+      .deq_rope_cfg_we    (deq_rope_cfg_we),
+      .deq_rope_cfg_bank  (deq_rope_cfg_bank),
+      .deq_rope_cfg_mode  (deq_rope_cfg_mode),
+      .deq_rope_cfg_dim   (deq_rope_cfg_dim),
+      .deq_rope_cfg_hd    (deq_rope_cfg_hd),
+      .deq_rope_cfg_kfirst(deq_rope_cfg_kfirst),
+      .deq_rope_cfg_tree  (deq_rope_cfg_tree),
+      .deq_rope_cfg_prefix(deq_rope_cfg_prefix),
+      .deq_rope_cfg_tsize (deq_rope_cfg_tsize),
+      .deq_rope_f_we      (deq_rope_f_we),
+      .deq_rope_f_bank    (deq_rope_f_bank),
+      .deq_rope_f_beat    (deq_rope_f_beat),
+      .deq_rope_f_data    (deq_rope_f_data),
+      .deq_rope_map_we    (deq_rope_map_we),
+      .deq_rope_map_bank  (deq_rope_map_bank),
+      .deq_rope_map_beat  (deq_rope_map_beat),
+      .deq_rope_map_data  (deq_rope_map_data),
+      .deq_ld_tag         (deq_ld_tag),
+      .deq_ld_dtype       (deq_ld_dtype),
+      .deq_ld_smode       (deq_ld_smode),
+      .deq_ld_smscale     (deq_ld_smscale),
+      .deq_ld_kscale      (deq_ld_kscale),
+      .deq_ld_vscale      (deq_ld_vscale),
+      .deq_fault_valid    (deq_fault_valid),
+      .deq_fault_tag      (deq_fault_tag),
+      .deq_fault_code     (deq_fault_code)
   );
 
   // PASS PARAMETERS IN START ORDER

@@ -28,6 +28,23 @@ module hh_deq_qload #(
     deq_tree_bank,
     deq_tree_bitmap,
     deq_tree_lo,
+    deq_rope_cfg_we,
+    deq_rope_cfg_bank,
+    deq_rope_cfg_mode,
+    deq_rope_cfg_dim,
+    deq_rope_cfg_hd,
+    deq_rope_cfg_kfirst,
+    deq_rope_cfg_tree,
+    deq_rope_cfg_prefix,
+    deq_rope_cfg_tsize,
+    deq_rope_f_we,
+    deq_rope_f_bank,
+    deq_rope_f_beat,
+    deq_rope_f_data,
+    deq_rope_map_we,
+    deq_rope_map_bank,
+    deq_rope_map_beat,
+    deq_rope_map_data,
     deq_ld_tag,
     deq_ld_dtype,
     deq_ld_smode,
@@ -40,6 +57,7 @@ module hh_deq_qload #(
 );
 
   `include "hh_defs.vh"
+  `include "hh_desc.vh"
   `include "hh_stream.vh"
 
   input clk;
@@ -77,6 +95,25 @@ module hh_deq_qload #(
   output [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
   output [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
+  // ROTATION BANK WRITES
+  output deq_rope_cfg_we;
+  output deq_rope_cfg_bank;
+  output [RMODE_W-1:0] deq_rope_cfg_mode;
+  output [RDIM_W-1:0] deq_rope_cfg_dim;
+  output [HD_W-1:0] deq_rope_cfg_hd;
+  output [POS_W-1:0] deq_rope_cfg_kfirst;
+  output deq_rope_cfg_tree;
+  output [POS_W-1:0] deq_rope_cfg_prefix;
+  output [TSIZE_W-1:0] deq_rope_cfg_tsize;
+  output deq_rope_f_we;
+  output deq_rope_f_bank;
+  output [ROPE_FBEAT_W-1:0] deq_rope_f_beat;
+  output [M_DATA_W-1:0] deq_rope_f_data;
+  output deq_rope_map_we;
+  output deq_rope_map_bank;
+  output [ROPE_MBEAT_W-1:0] deq_rope_map_beat;
+  output [M_DATA_W-1:0] deq_rope_map_data;
+
   // PASS PARAMETERS, VALID WITH deq_q_loaded
   output [TAG_W-1:0] deq_ld_tag;
   output [DTYPE_W-1:0] deq_ld_dtype;
@@ -95,14 +132,16 @@ module hh_deq_qload #(
   localparam BURST_CNT_W = 5;
   localparam ROWCNT_W = ROW_W + 1;
   localparam SEL_W = 2;  // scale pair within a 32-byte beat
-  localparam MLEN_W = 2;  // bitmap burst of one to three beats
-  localparam MSUM_W = TOKENS_W;  // word count, 0 to 10
-  localparam BURST_W = 1 + 1 + 1 + SEL_W + ROW_W;
+  localparam MLEN_W = R_MLEN_W;  // bitmap burst of 1 to 16 beats
+  localparam FLEN_W = ROPE_FBEAT_W;  // frequency burst of 2 to 32 beats
+  localparam BEAT_W = ROPE_FBEAT_W;  // beat within any burst
+  localparam BURST_W = 1 + 1 + 1 + 1 + SEL_W + ROW_W;
   localparam BF_ROW_LSB = 0;
   localparam BF_SEL_LSB = BF_ROW_LSB + ROW_W;
   localparam BF_SCALE_BIT = BF_SEL_LSB + SEL_W;
   localparam BF_MASK_BIT = BF_SCALE_BIT + 1;
-  localparam BF_SLOT_BIT = BF_MASK_BIT + 1;
+  localparam BF_FREQ_BIT = BF_MASK_BIT + 1;
+  localparam BF_SLOT_BIT = BF_FREQ_BIT + 1;
   localparam integer LAST_ROW = NUM_ROWS - 1;
   localparam BF16_PER_BEAT = M_DATA_W / BF16_W;
 
@@ -122,8 +161,15 @@ module hh_deq_qload #(
   wire [ADDR_W-1:0] rec_qaddr = seq_deq_rec[R_QADDR_LSB+:ADDR_W];
   wire [ADDR_W-1:3] rec_aux = seq_deq_rec[R_AUX_LSB+3+:ADDR_W-3];
   wire rec_tree = seq_deq_rec[R_TREE_BIT];
-  wire [TOKENS_W-1:0] rec_tokens = seq_deq_rec[R_TOKENS_LSB+:TOKENS_W];
-  wire [ADDR_W-1:3] rec_maddr = seq_deq_rec[R_MADDR_LSB+3+:ADDR_W-3];
+  wire [ADDR_W-1:5] rec_maddr = seq_deq_rec[R_MADDR_LSB+5+:ADDR_W-5];
+  wire [MLEN_W-1:0] rec_mlen = seq_deq_rec[R_MLEN_LSB+:R_MLEN_W];
+  wire [POS_W-1:0] rec_kfirst = seq_deq_rec[R_KFIRST_LSB+:POS_W];
+  wire [TSIZE_W-1:0] rec_tsize = seq_deq_rec[R_TSIZE_LSB+:TSIZE_W];
+  wire [POS_W-1:0] rec_prefix = seq_deq_rec[R_PREFIX_LSB+:POS_W];
+  wire [RMODE_W-1:0] rec_rmode = seq_deq_rec[R_RMODE_LSB+:RMODE_W];
+  wire [RDIM_W-1:0] rec_rdim = seq_deq_rec[R_RDIM_LSB+:RDIM_W];
+  wire [ADDR_W-1:5] rec_raddr = seq_deq_rec[R_RADDR_LSB+5+:ADDR_W-5];
+  wire rec_rope = (rec_rmode != RMODE_NONE);
 
   // ISSUE STATE
   reg deq_live_q;  // no record is taken in reset
@@ -141,6 +187,9 @@ module hh_deq_qload #(
   reg deq_cur_mask_due_q;
   reg [ADDR_W-1:5] deq_cur_maddr_q;  // first beat of the bitmap burst
   reg [MLEN_W-1:0] deq_cur_mlen_q;
+  reg deq_cur_freq_due_q;
+  reg [ADDR_W-1:5] deq_cur_faddr_q;  // frequency record
+  reg [FLEN_W-1:0] deq_cur_flen_q;
   reg [ROWCNT_W-1:0] deq_cur_row_q;
   reg [NUM_TAGS-1:0] deq_err_seen_q;
 
@@ -156,6 +205,7 @@ module hh_deq_qload #(
   reg deq_slot_rd_q;
   reg [TAG_W-1:0] deq_slot_tag_q[0:1];
   reg deq_slot_bank_q[0:1];
+  reg deq_slot_depth_q[0:1];  // RoPE tree pass, its bitmaps give the key depths
   reg [DTYPE_W-1:0] deq_slot_dtype_q[0:1];
   reg [SMODE_W-1:0] deq_slot_smode_q[0:1];
   reg [FP32_W-1:0] deq_slot_smscale_q[0:1];
@@ -165,11 +215,22 @@ module hh_deq_qload #(
   reg [BURST_CNT_W-1:0] deq_slot_done_q[0:1];
 
   // RESPONSE STATE
-  reg [QBEAT_W-1:0] deq_beat_q;
+  reg [BEAT_W-1:0] deq_beat_q;
   reg deq_we_q;
+  reg deq_f_we_q;
+  reg deq_map_we_q;
   reg deq_wbank_q;
   reg [ROW_W-1:0] deq_wrow_q;
-  reg [QBEAT_W-1:0] deq_wbeat_q;
+  reg [BEAT_W-1:0] deq_wbeat_q;
+  reg deq_cfg_we_q;
+  reg deq_cfg_bank_q;
+  reg [RMODE_W-1:0] deq_cfg_mode_q;
+  reg [RDIM_W-1:0] deq_cfg_dim_q;
+  reg [HD_W-1:0] deq_cfg_hd_q;
+  reg [POS_W-1:0] deq_cfg_kfirst_q;
+  reg deq_cfg_tree_q;
+  reg [POS_W-1:0] deq_cfg_prefix_q;
+  reg [TSIZE_W-1:0] deq_cfg_tsize_q;
   reg [M_DATA_W-1:0] deq_wdata_q;
   reg deq_wnonfinite_q;
   reg deq_loaded_q;
@@ -216,18 +277,18 @@ module hh_deq_qload #(
   wire deq_issue_scale = deq_issue_slot && !deq_issue_stop && deq_cur_scale_due_q;
   wire deq_issue_mask = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
       deq_cur_mask_due_q;
+  wire deq_issue_freq = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
+      !deq_cur_mask_due_q && deq_cur_freq_due_q;
   wire deq_issue_row_step = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
-      !deq_cur_mask_due_q;
+      !deq_cur_mask_due_q && !deq_cur_freq_due_q;
   wire [ROW_W-1:0] deq_cur_row = deq_cur_row_q[ROW_W-1:0];
   wire deq_issue_row = deq_issue_row_step && deq_cur_rows_q[deq_cur_row];
   wire deq_issue_last = deq_issue_row_step && (deq_cur_row_q == LAST_ROW[ROWCNT_W-1:0]);
   wire deq_issue_close = deq_issue_stop || deq_issue_last;
-  wire deq_issue_any = deq_issue_scale || deq_issue_mask || deq_issue_row;
+  wire deq_issue_any = deq_issue_scale || deq_issue_mask || deq_issue_freq || deq_issue_row;
 
-  // Bitmap words of tokens 0 to T - 1 from the record's first word
-  /* verilator lint_off UNUSEDSIGNAL */  // lane of the last word
-  wire [MSUM_W-1:0] deq_mask_words = {{(MSUM_W - 2) {1'b0}}, rec_maddr[4:3]} + rec_tokens - 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Frequency words 0 to R / 2 - 1 are R / 8 beats, 2^(3 + HEAD_DIM - ROPE_DIM)
+  wire [FLEN_W-1:0] deq_freq_len = {FLEN_W{1'b1}} >> (3'd2 - {1'b0, rec_hd} + {1'b0, rec_rdim});
 
   reg [ADDR_W-1:0] deq_row_offset;
   reg [AXI_LEN_W-1:0] deq_row_len;
@@ -251,6 +312,7 @@ module hh_deq_qload #(
   assign deq_bf_push = deq_issue_any;
   assign deq_bf_in = {
     deq_cur_slot_q,
+    deq_issue_freq,
     deq_issue_mask,
     deq_issue_scale,
     deq_cur_aux_q[4:3],
@@ -261,6 +323,7 @@ module hh_deq_qload #(
   wire deq_bf_slot = deq_bf_out[BF_SLOT_BIT];
   wire deq_bf_scale = deq_bf_out[BF_SCALE_BIT];
   wire deq_bf_mask = deq_bf_out[BF_MASK_BIT];
+  wire deq_bf_freq = deq_bf_out[BF_FREQ_BIT];
   wire [SEL_W-1:0] deq_bf_sel = deq_bf_out[BF_SEL_LSB+:SEL_W];
   wire [ROW_W-1:0] deq_bf_row = deq_bf_out[BF_ROW_LSB+:ROW_W];
   wire [TAG_W-1:0] deq_rsp_tag = deq_slot_tag_q[deq_bf_slot];
@@ -307,6 +370,7 @@ module hh_deq_qload #(
       deq_cur_rows_q      <= {NUM_ROWS{1'b0}};
       deq_cur_scale_due_q <= 1'b0;
       deq_cur_mask_due_q  <= 1'b0;
+      deq_cur_freq_due_q  <= 1'b0;
       deq_cur_row_q       <= {ROWCNT_W{1'b0}};
       deq_err_seen_q      <= {NUM_TAGS{1'b0}};
       deq_arvalid_q       <= 1'b0;
@@ -320,6 +384,7 @@ module hh_deq_qload #(
         deq_cur_rows_q  <= rec_rows;
         deq_cur_scale_due_q <= (rec_smode == SMODE_HEAD);
         deq_cur_mask_due_q <= rec_tree;
+        deq_cur_freq_due_q <= rec_rope;
         deq_cur_row_q   <= {ROWCNT_W{1'b0}};
         if (deq_pop_load) begin
           deq_state_q <= ST_ISSUE;
@@ -333,6 +398,9 @@ module hh_deq_qload #(
       end
       if (deq_issue_mask) begin
         deq_cur_mask_due_q <= 1'b0;
+      end
+      if (deq_issue_freq) begin
+        deq_cur_freq_due_q <= 1'b0;
       end
       if (deq_issue_row_step) begin
         deq_cur_row_q <= deq_cur_row_q + 1'b1;
@@ -365,8 +433,10 @@ module hh_deq_qload #(
     if (deq_pop) begin
       deq_cur_qaddr_q <= rec_qaddr;
       deq_cur_aux_q   <= rec_aux;
-      deq_cur_maddr_q <= rec_maddr[ADDR_W-1:5];
-      deq_cur_mlen_q  <= deq_mask_words[MSUM_W-1:2];
+      deq_cur_maddr_q <= rec_maddr;
+      deq_cur_mlen_q  <= rec_mlen;
+      deq_cur_faddr_q <= rec_raddr;
+      deq_cur_flen_q  <= deq_freq_len;
     end
     if (deq_issue_scale) begin
       deq_araddr_q <= {deq_cur_aux_q[ADDR_W-1:5], 5'd0};
@@ -374,6 +444,9 @@ module hh_deq_qload #(
     end else if (deq_issue_mask) begin
       deq_araddr_q <= {deq_cur_maddr_q, 5'd0};
       deq_arlen_q  <= {{(AXI_LEN_W - MLEN_W) {1'b0}}, deq_cur_mlen_q};
+    end else if (deq_issue_freq) begin
+      deq_araddr_q <= {deq_cur_faddr_q, 5'd0};
+      deq_arlen_q  <= {{(AXI_LEN_W - FLEN_W) {1'b0}}, deq_cur_flen_q};
     end else if (deq_issue_row) begin
       deq_araddr_q <= deq_cur_qaddr_q + deq_row_offset;
       deq_arlen_q  <= deq_row_len;
@@ -411,6 +484,7 @@ module hh_deq_qload #(
       for (s = 0; s < 2; s = s + 1) begin
         deq_slot_tag_q[s]    <= {TAG_W{1'b0}};
         deq_slot_bank_q[s]   <= 1'b0;
+        deq_slot_depth_q[s]  <= 1'b0;
         deq_slot_issued_q[s] <= {BURST_CNT_W{1'b0}};
         deq_slot_done_q[s]   <= {BURST_CNT_W{1'b0}};
       end
@@ -420,6 +494,7 @@ module hh_deq_qload #(
         deq_slot_closed_q[deq_slot_wr_q] <= !deq_pop_load;
         deq_slot_tag_q[deq_slot_wr_q]    <= rec_tag;
         deq_slot_bank_q[deq_slot_wr_q]   <= deq_bank_next_q;
+        deq_slot_depth_q[deq_slot_wr_q]  <= rec_tree && rec_rope;
         deq_slot_issued_q[deq_slot_wr_q] <= {BURST_CNT_W{1'b0}};
         deq_slot_wr_q <= ~deq_slot_wr_q;
       end
@@ -466,22 +541,28 @@ module hh_deq_qload #(
   // BEAT WRITES, CREDITS AND FAULTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deq_beat_q        <= {QBEAT_W{1'b0}};
+      deq_beat_q        <= {BEAT_W{1'b0}};
       deq_we_q          <= 1'b0;
+      deq_f_we_q        <= 1'b0;
+      deq_map_we_q      <= 1'b0;
+      deq_cfg_we_q      <= 1'b0;
       deq_loaded_q      <= 1'b0;
       deq_fault_valid_q <= 1'b0;
       deq_fault_tag_q   <= {TAG_W{1'b0}};
       deq_fault_code_q  <= ERR_Q_READ;
     end else begin
       if (mp_deq_rvalid) begin
-        deq_beat_q <= mp_deq_rlast ? {QBEAT_W{1'b0}} : deq_beat_q + 1'b1;
+        deq_beat_q <= mp_deq_rlast ? {BEAT_W{1'b0}} : deq_beat_q + 1'b1;
       end
-      deq_we_q          <= deq_rsp_keep && !deq_bf_scale && !deq_bf_mask;
+      deq_we_q          <= deq_rsp_keep && !deq_bf_scale && !deq_bf_mask && !deq_bf_freq;
+      deq_f_we_q        <= deq_rsp_keep && deq_bf_freq;
+      deq_map_we_q      <= deq_rsp_keep && deq_bf_mask && deq_slot_depth_q[deq_bf_slot];
+      deq_cfg_we_q      <= deq_pop;
       deq_loaded_q      <= deq_complete;
       deq_fault_valid_q <= deq_rsp_err;
       if (deq_rsp_err) begin
         deq_fault_tag_q  <= deq_rsp_tag;
-        deq_fault_code_q <= deq_bf_mask ? ERR_MASK_READ : ERR_Q_READ;
+        deq_fault_code_q <= deq_bf_mask ? ERR_MASK_READ : deq_bf_freq ? ERR_ROPE_READ : ERR_Q_READ;
       end
     end
   end
@@ -493,6 +574,16 @@ module hh_deq_qload #(
       deq_wbeat_q      <= deq_beat_q;
       deq_wdata_q      <= mp_deq_rdata;
       deq_wnonfinite_q <= deq_rsp_nonfinite;
+    end
+    if (deq_pop) begin
+      deq_cfg_bank_q   <= deq_bank_next_q;
+      deq_cfg_mode_q   <= rec_rmode;
+      deq_cfg_dim_q    <= rec_rdim;
+      deq_cfg_hd_q     <= rec_hd;
+      deq_cfg_kfirst_q <= rec_kfirst;
+      deq_cfg_tree_q   <= rec_tree;
+      deq_cfg_prefix_q <= rec_prefix;
+      deq_cfg_tsize_q  <= rec_tsize;
     end
     if (deq_complete) begin
       deq_ld_tag_q     <= deq_slot_tag_q[deq_slot_rd_q];
@@ -518,7 +609,7 @@ module hh_deq_qload #(
       .tree_beat_last   (mp_deq_rlast),
       .tree_beat_slot   (deq_bf_slot),
       .tree_beat_bank   (deq_slot_bank_q[deq_bf_slot]),
-      .tree_beat_index  (deq_beat_q),
+      .tree_beat_index  (deq_beat_q[ROPE_MBEAT_W-1:0]),
       .tree_beat_data   (mp_deq_rdata),
       .tree_done        (deq_tree_done),
       .tree_done_slot   (deq_tree_done_slot),
@@ -528,23 +619,44 @@ module hh_deq_qload #(
       .deq_tree_lo      (deq_tree_lo)
   );
 
-  assign deq_q_we        = deq_we_q;
-  assign deq_q_bank      = deq_wbank_q;
-  assign deq_q_row       = deq_wrow_q;
-  assign deq_q_beat      = deq_wbeat_q;
-  assign deq_q_data      = deq_wdata_q;
-  assign deq_q_nonfinite = deq_wnonfinite_q;
-  assign deq_q_loaded    = deq_loaded_q;
+  assign deq_q_we            = deq_we_q;
+  assign deq_q_bank          = deq_wbank_q;
+  assign deq_q_row           = deq_wrow_q;
+  assign deq_q_beat          = deq_wbeat_q[QBEAT_W-1:0];
+  assign deq_q_data          = deq_wdata_q;
+  assign deq_q_nonfinite     = deq_wnonfinite_q;
+  assign deq_q_loaded        = deq_loaded_q;
 
-  assign deq_ld_tag      = deq_ld_tag_q;
-  assign deq_ld_dtype    = deq_ld_dtype_q;
-  assign deq_ld_smode    = deq_ld_smode_q;
-  assign deq_ld_smscale  = deq_ld_smscale_q;
-  assign deq_ld_kscale   = deq_ld_kscale_q;
-  assign deq_ld_vscale   = deq_ld_vscale_q;
+  // Settings of every pass, whatever it loads, so that hh_rope counts its banks
+  // in the order of the query banks.
+  assign deq_rope_cfg_we     = deq_cfg_we_q;
+  assign deq_rope_cfg_bank   = deq_cfg_bank_q;
+  assign deq_rope_cfg_mode   = deq_cfg_mode_q;
+  assign deq_rope_cfg_dim    = deq_cfg_dim_q;
+  assign deq_rope_cfg_hd     = deq_cfg_hd_q;
+  assign deq_rope_cfg_kfirst = deq_cfg_kfirst_q;
+  assign deq_rope_cfg_tree   = deq_cfg_tree_q;
+  assign deq_rope_cfg_prefix = deq_cfg_prefix_q;
+  assign deq_rope_cfg_tsize  = deq_cfg_tsize_q;
 
-  assign deq_fault_valid = deq_fault_valid_q;
-  assign deq_fault_tag   = deq_fault_tag_q;
-  assign deq_fault_code  = deq_fault_code_q;
+  assign deq_rope_f_we       = deq_f_we_q;
+  assign deq_rope_f_bank     = deq_wbank_q;
+  assign deq_rope_f_beat     = deq_wbeat_q;
+  assign deq_rope_f_data     = deq_wdata_q;
+  assign deq_rope_map_we     = deq_map_we_q;
+  assign deq_rope_map_bank   = deq_wbank_q;
+  assign deq_rope_map_beat   = deq_wbeat_q[ROPE_MBEAT_W-1:0];
+  assign deq_rope_map_data   = deq_wdata_q;
+
+  assign deq_ld_tag          = deq_ld_tag_q;
+  assign deq_ld_dtype        = deq_ld_dtype_q;
+  assign deq_ld_smode        = deq_ld_smode_q;
+  assign deq_ld_smscale      = deq_ld_smscale_q;
+  assign deq_ld_kscale       = deq_ld_kscale_q;
+  assign deq_ld_vscale       = deq_ld_vscale_q;
+
+  assign deq_fault_valid     = deq_fault_valid_q;
+  assign deq_fault_tag       = deq_fault_tag_q;
+  assign deq_fault_code      = deq_fault_code_q;
 
 endmodule

@@ -26,9 +26,9 @@ module hh_deq_tree #(
   `include "hh_stream.vh"
 
   // LOCAL SIZES
-  localparam WORD_IDX_W = 4;  // bitmap word within the burst, 0 to 10
+  localparam WORD_IDX_W = R_MWORD_W;  // bitmap word within the burst, 0 to 63
   localparam LANE_W = 2;  // word within a 32-byte beat
-  localparam BEAT_IDX_W = WORD_IDX_W - LANE_W;  // beat within the burst, 0 to 2
+  localparam BEAT_IDX_W = WORD_IDX_W - LANE_W;  // beat within the burst, 0 to 15
   localparam COUNT_W = TSIZE_W;  // set bits of one bitmap, 0 to 64
   localparam SUM_W = POS_W + 1;  // signed lower-bound sum
 
@@ -48,7 +48,7 @@ module hh_deq_tree #(
   input tree_beat_last;
   input tree_beat_slot;
   input tree_beat_bank;
-  input [QBEAT_W-1:0] tree_beat_index;
+  input [ROPE_MBEAT_W-1:0] tree_beat_index;
   input [M_DATA_W-1:0] tree_beat_data;
 
   // BURST DONE, WITH ITS ROWS WRITTEN
@@ -67,14 +67,14 @@ module hh_deq_tree #(
   wire [TSIZE_W-1:0] rec_tsize = seq_deq_rec[R_TSIZE_LSB+:TSIZE_W];
   wire [POS_W-1:0] rec_prefix = seq_deq_rec[R_PREFIX_LSB+:POS_W];
   wire [POS_W-1:0] rec_window = seq_deq_rec[R_WINDOW_LSB+:POS_W];
-  wire [LANE_W-1:0] rec_first_lane = seq_deq_rec[R_MADDR_LSB+3+:LANE_W];
+  wire [WORD_IDX_W-1:0] rec_first_word = seq_deq_rec[R_MWORD_LSB+:R_MWORD_W];
 
   wire [SUM_W-1:0] tree_base = {1'b0, rec_prefix} - {1'b0, rec_window};
 
   // PASS SLOTS
   reg [NUM_ROWS*R_TOKEN_W-1:0] tree_slot_token_q[0:1];
   reg [NUM_ROWS-1:0] tree_slot_rows_q[0:1];
-  reg [LANE_W-1:0] tree_slot_lane_q[0:1];  // lane of the first node's word
+  reg [WORD_IDX_W-1:0] tree_slot_word_q[0:1];  // word of token 0 in the burst
   reg [TSIZE_W-1:0] tree_slot_tsize_q[0:1];
   reg [SUM_W-1:0] tree_slot_base_q[0:1];  // PREFIX - W
   reg tree_slot_windowed_q[0:1];
@@ -83,7 +83,7 @@ module hh_deq_tree #(
     if (tree_capture) begin
       tree_slot_token_q[tree_capture_slot]    <= rec_token;
       tree_slot_rows_q[tree_capture_slot]     <= rec_rows;
-      tree_slot_lane_q[tree_capture_slot]     <= rec_first_lane;
+      tree_slot_word_q[tree_capture_slot]     <= rec_first_word;
       tree_slot_tsize_q[tree_capture_slot]    <= rec_tsize;
       tree_slot_base_q[tree_capture_slot]     <= tree_base;
       tree_slot_windowed_q[tree_capture_slot] <= (rec_window != {POS_W{1'b0}});
@@ -102,10 +102,10 @@ module hh_deq_tree #(
 
   wire [NUM_ROWS*R_TOKEN_W-1:0] tree_beat_token = tree_slot_token_q[tree_beat_slot];
   wire [NUM_ROWS-1:0] tree_beat_rows = tree_slot_rows_q[tree_beat_slot];
-  wire [LANE_W-1:0] tree_beat_first_lane = tree_slot_lane_q[tree_beat_slot];
+  wire [WORD_IDX_W-1:0] tree_beat_first_word = tree_slot_word_q[tree_beat_slot];
   wire [TSIZE_W-1:0] tree_beat_tsize = tree_slot_tsize_q[tree_beat_slot];
 
-  // Row r takes word first lane + token of the burst, and bits at or above N are cleared.
+  // Row r takes word first word + token of the burst, and bits at or above N are cleared.
   reg [WORD_IDX_W-1:0] tree_word;
   reg [NUM_ROWS-1:0] tree_hit;
   reg [NUM_ROWS*MASK_WORD_W-1:0] tree_lane;
@@ -114,10 +114,9 @@ module hh_deq_tree #(
   integer b;
   always @(*) begin
     for (r = 0; r < NUM_ROWS; r = r + 1) begin
-      tree_word = {{(WORD_IDX_W - LANE_W) {1'b0}}, tree_beat_first_lane} +
+      tree_word = tree_beat_first_word +
           {{(WORD_IDX_W - R_TOKEN_W) {1'b0}}, tree_beat_token[r*R_TOKEN_W+:R_TOKEN_W]};
-      tree_hit[r] = tree_beat_rows[r] &&
-          ({{(QBEAT_W - BEAT_IDX_W) {1'b0}}, tree_word[LANE_W+:BEAT_IDX_W]} == tree_beat_index);
+      tree_hit[r] = tree_beat_rows[r] && (tree_word[LANE_W+:BEAT_IDX_W] == tree_beat_index);
       tree_lane[r*MASK_WORD_W+:MASK_WORD_W] =
           tree_beat_data[tree_word[0+:LANE_W]*MASK_WORD_W+:MASK_WORD_W];
     end
