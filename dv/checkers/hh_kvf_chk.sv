@@ -61,10 +61,14 @@ module hh_kvf_chk #(
     input logic         vcmd_read,
     input logic         vcmd_clear,
     input logic [  8:0] vcmd_addr,
-    input logic         two_chunks
+    input logic         two_chunks,
+    input logic         rope_pass,
+    input logic         kvf_rec_pop,
+    input logic [  1:0] kvf_rec_rmode
 );
 
-  localparam int V_DELAY = 25;
+  `include "hh_pipe.vh"
+
   localparam logic [1:0] KIND_DATA = 2'd0;
   localparam logic [1:0] KIND_START = 2'd1;
   localparam logic [1:0] KIND_END = 2'd2;
@@ -285,28 +289,73 @@ module hh_kvf_chk #(
 
   // V TIMING
   // The first V chunk of a key leaves exactly V_DELAY cycles after its last K
-  // chunk, and a second one on the next cycle. No V chunk leaves otherwise.
-  logic [V_DELAY:0] v0_due_q;
-  logic [V_DELAY+1:0] v1_due_q;
+  // chunk, V_DELAY + ROPE_LAT in a RoPE pass, and a second one on the next cycle.
+  // No V chunk leaves otherwise. Each pass's RoPE bit is taken from its record.
+  localparam int V_LONG = V_DELAY + ROPE_LAT;
+
+  bit pass_rope_q;
+  bit rec_rope_q  [$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_rope_q <= 1'b0;
+      rec_rope_q.delete();
+    end else begin
+      if (kvf_rec_pop) rec_rope_q.push_back(kvf_rec_rmode != 2'd0);
+      if (kvf_k_valid && kvf_k_kind == KIND_START && rec_rope_q.size() != 0) begin
+        pass_rope_q <= rec_rope_q.pop_front();
+      end
+    end
+  end
+
+  a_start_record :
+  assert property (kvf_k_valid && kvf_k_kind == KIND_START |-> rec_rope_q.size() != 0);
+
+  logic [V_LONG:0] v0_due_q;
+  logic [V_LONG+1:0] v1_due_q;
+  logic [V_LONG:0] v0_long_q;
+  logic [V_LONG+1:0] v1_long_q;
   wire k_key_last = kvf_k_valid && kvf_k_kind == KIND_DATA && kvf_k_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v0_due_q <= '0;
-      v1_due_q <= '0;
+      v0_due_q  <= '0;
+      v1_due_q  <= '0;
+      v0_long_q <= '0;
+      v1_long_q <= '0;
     end else begin
-      v0_due_q <= {v0_due_q[V_DELAY-1:0], k_key_last};
-      v1_due_q <= {v1_due_q[V_DELAY:0], k_key_last && two_chunks};
+      v0_due_q  <= {v0_due_q[V_LONG-1:0], k_key_last};
+      v1_due_q  <= {v1_due_q[V_LONG:0], k_key_last && two_chunks};
+      v0_long_q <= {v0_long_q[V_LONG-1:0], k_key_last && pass_rope_q};
+      v1_long_q <= {v1_long_q[V_LONG:0], k_key_last && pass_rope_q && two_chunks};
     end
   end
 
-  // The V delay depends on the pass layout, which may change only with no V in flight.
+  wire v0_due = v0_long_q[V_LONG-1] || (v0_due_q[V_DELAY-1] && !v0_long_q[V_DELAY-1]);
+  wire v1_due = v1_long_q[V_LONG] || (v1_due_q[V_DELAY] && !v1_long_q[V_DELAY]);
+
+  // The V delay depends on the pass layout and path, which may change only with no
+  // V in flight. A spent entry may remain, and a_v_due fails if the line replays it.
+  logic [V_LONG+1:0] v0_short;
+  logic [V_LONG+1:0] v1_short;
+  always_comb begin
+    v0_short = {1'b0, v0_due_q & ~v0_long_q};
+    v1_short = v1_due_q & ~v1_long_q;
+  end
+
   a_v_layout :
-  assert property (two_chunks != $past(two_chunks) |-> v0_due_q == '0 && v1_due_q == '0);
+  assert property (two_chunks != $past(
+      two_chunks
+  ) || rope_pass != $past(
+      rope_pass
+  ) |-> v0_short[V_DELAY-1:0] == '0 && v1_short[V_DELAY:0] == '0 && v0_long_q[V_LONG-1:0] == '0 &&
+      v1_long_q[V_LONG:0] == '0);
+  a_v_path :
+  assert property (kvf_k_valid && kvf_k_kind == KIND_DATA |-> rope_pass == pass_rope_q);
   a_v_due :
-  assert property (kvf_v_valid == (v0_due_q[V_DELAY-1] || v1_due_q[V_DELAY]));
+  assert property (kvf_v_valid == (v0_due || v1_due));
   a_v_chunk :
-  assert property (kvf_v_valid |-> kvf_v_chunk == v1_due_q[V_DELAY]);
+  assert property (kvf_v_valid |-> kvf_v_chunk == v1_due);
 
   // FAULT CODES
   a_fault_code :
@@ -326,4 +375,9 @@ module hh_kvf_chk #(
 
 endmodule
 
-bind hh_kvf hh_kvf_chk #(.DOT_WIDTH(DOT_WIDTH)) u_chk (.*);
+bind hh_kvf hh_kvf_chk #(
+    .DOT_WIDTH(DOT_WIDTH)
+) u_chk (
+    .*,
+    .kvf_rec_rmode(seq_kvf_rec[R_RMODE_LSB+:RMODE_W])
+);

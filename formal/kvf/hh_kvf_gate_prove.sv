@@ -16,7 +16,7 @@ module hh_kvf_gate_prove (
 
   `include "hh_pipe.vh"
 
-  localparam VLINE = V_DELAY + 1;
+  localparam VLINE = V_DELAY + ROPE_LAT + 1;
 
   wire item_pop;
   wire scale_pop;
@@ -34,6 +34,7 @@ module hh_kvf_gate_prove (
   wire [31:0] cmd_kscale;
   wire [31:0] cmd_vscale;
   wire two_chunks;
+  wire rope_pass;
   wire job_end_valid;
   wire [1:0] job_end_tag;
 
@@ -80,6 +81,7 @@ module hh_kvf_gate_prove (
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
+      .rope_pass    (rope_pass),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );

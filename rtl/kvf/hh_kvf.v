@@ -526,6 +526,7 @@ module hh_kvf #(
   wire [FP32_W-1:0] cmd_kscale;
   wire [FP32_W-1:0] cmd_vscale;
   wire two_chunks;
+  wire rope_pass;
   reg vline_busy;
 
   hh_kvf_gate #(
@@ -562,6 +563,7 @@ module hh_kvf #(
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
+      .rope_pass    (rope_pass),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );
@@ -627,9 +629,11 @@ module hh_kvf #(
 
   // V DELAY LINE
   // V replays the K reads V_DELAY cycles later, plus one for a two-chunk key,
-  // because V follows the key's last K chunk.
+  // because V follows the key's last K chunk, and plus ROPE_LAT in a RoPE pass.
   localparam VCMD_W = 2 + ROB_ADDR_W + LOP_W + 3 + FP32_W;
-  localparam VLINE = V_DELAY + 1;
+  localparam VLINE = V_DELAY + ROPE_LAT + 1;
+  localparam VTAP = V_DELAY - 1;
+  localparam VTAP_ROPE = V_DELAY + ROPE_LAT - 1;
 
   reg [VCMD_W-1:0] vline_q[0:VLINE-1];
   wire [VCMD_W-1:0] vcmd_in = {
@@ -649,6 +653,8 @@ module hh_kvf #(
     end
   end
 
+  // The whole line must be empty, because a command past the short tap would
+  // still meet the tap of a following RoPE pass.
   always @(*) begin
     vline_busy = 1'b0;
     for (i = 0; i < VLINE; i = i + 1) begin
@@ -656,7 +662,17 @@ module hh_kvf #(
     end
   end
 
-  wire [VCMD_W-1:0] vcmd = two_chunks ? vline_q[V_DELAY] : vline_q[V_DELAY-1];
+  reg [VCMD_W-1:0] vcmd;
+  always @(*) begin
+    case ({
+      rope_pass, two_chunks
+    })
+      2'b00:   vcmd = vline_q[VTAP];
+      2'b01:   vcmd = vline_q[VTAP+1];
+      2'b10:   vcmd = vline_q[VTAP_ROPE];
+      default: vcmd = vline_q[VTAP_ROPE+1];
+    endcase
+  end
   wire vcmd_read = vcmd[VCMD_W-1];
   wire vcmd_clear = vcmd[VCMD_W-2];
   wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[FP32_W+3+LOP_W+:ROB_ADDR_W];

@@ -34,6 +34,7 @@ module hh_kvf_gate #(
     cmd_kscale,
     cmd_vscale,
     two_chunks,
+    rope_pass,
     job_end_valid,
     job_end_tag
 );
@@ -52,6 +53,7 @@ module hh_kvf_gate #(
   localparam I_DTYPE_LSB = I_KPOS_LSB;
   localparam I_HD_LSB = I_DTYPE_LSB + DTYPE_W;
   localparam I_SMODE_LSB = I_HD_LSB + HD_W;
+  localparam I_ROPE_BIT = I_SMODE_LSB + SMODE_W;
   localparam SBEAT_W = 256;
 
   // LANE OPERATIONS
@@ -104,6 +106,7 @@ module hh_kvf_gate #(
   output [FP32_W-1:0] cmd_kscale;
   output [FP32_W-1:0] cmd_vscale;
   output two_chunks;
+  output rope_pass;
   output job_end_valid;
   output [TAG_W-1:0] job_end_tag;
 
@@ -117,10 +120,12 @@ module hh_kvf_gate #(
   wire [DTYPE_W-1:0] head_dtype = item[I_DTYPE_LSB+:DTYPE_W];
   wire [HD_W-1:0] head_hd = item[I_HD_LSB+:HD_W];
   wire [SMODE_W-1:0] head_smode = item[I_SMODE_LSB+:SMODE_W];
+  wire head_rope = item[I_ROPE_BIT];
 
   // PASS MODE
   reg [LAYOUT_W-1:0] layout_q;
   reg token_scales_q;
+  reg rope_q;
   reg [LAYOUT_W-1:0] head_layout;
 
   always @(*) begin
@@ -149,6 +154,7 @@ module hh_kvf_gate #(
   end
 
   assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
+  assign rope_pass  = rope_q;
 
   // GATE STATE
   reg [2:0] credit_q;
@@ -188,6 +194,8 @@ module hh_kvf_gate #(
   // The release pulse opens the gate in its own cycle, one earlier than the wait flag.
   wire released = !wait_release_q || out_release;
   // A pass starts only with no V command in flight because it may change the V delay.
+  // Its keys then reach hh_score by their own path through hh_rope, and the datapath
+  // is empty because the previous END waited for its release.
   wire start_go = idle && item_valid && (head_kind == KIND_START) && (credit_q != 3'd0)
       && released && !vline_busy;
   wire end_go = idle && item_valid && (head_kind == KIND_END);
@@ -261,6 +269,7 @@ module hh_kvf_gate #(
     if (!rst_n) begin
       layout_q       <= LAYOUT_SINGLE;
       token_scales_q <= 1'b0;
+      rope_q         <= 1'b0;
       credit_q       <= 3'd0;
       wait_release_q <= 1'b0;
       page_active_q  <= 1'b0;
@@ -274,6 +283,7 @@ module hh_kvf_gate #(
       if (start_go) begin
         layout_q       <= head_layout;
         token_scales_q <= (head_smode == SMODE_TOKEN);
+        rope_q         <= head_rope;
       end
       case ({
         deq_q_loaded, start_go

@@ -56,7 +56,7 @@ module hh_kvf_plan #(
   localparam S_RING_LSB = S_N_LSB + SN_W;
   localparam S_OFFSET_LSB = S_RING_LSB + SRING_ADDR_W;
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
-  localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W;
+  localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W + 1;  // with the RoPE bit on top
   localparam MODE_W = ITEM_MODE_W + PS_W + KVH_W;
   localparam PACE_W = 7;
   localparam [PACE_W-1:0] PACE_CAP = 7'd64;  // beats that may leave back to back
@@ -129,6 +129,7 @@ module hh_kvf_plan #(
   wire [MODE_W-1:0] rec_mode = {
     seq_kvf_rec[R_KVH_LSB+:KVH_W],
     seq_kvf_rec[R_PS_LSB+:PS_W],
+    seq_kvf_rec[R_RMODE_LSB+:RMODE_W] != RMODE_NONE,
     seq_kvf_rec[R_SMODE_LSB+:SMODE_W],
     seq_kvf_rec[R_HD_LSB+:HD_W],
     seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W]
@@ -191,8 +192,8 @@ module hh_kvf_plan #(
   // SLICE GEOMETRY
   wire [DTYPE_W-1:0] dtype_s1 = mode_s1[0+:DTYPE_W];
   wire [HD_W-1:0] hd_s1 = mode_s1[DTYPE_W+:HD_W];
-  wire [PS_W-1:0] ps_s1 = mode_s1[DTYPE_W+HD_W+SMODE_W+:PS_W];
-  wire [KVH_W-1:0] kvh_s1 = mode_s1[DTYPE_W+HD_W+SMODE_W+PS_W+:KVH_W];
+  wire [PS_W-1:0] ps_s1 = mode_s1[ITEM_MODE_W+:PS_W];
+  wire [KVH_W-1:0] kvh_s1 = mode_s1[ITEM_MODE_W+PS_W+:KVH_W];
 
   // A token is 2^(6 + hd + bf16) bytes and a beat 2^7 bytes.
   wire [3:0] token_log2_s1 = 4'd6 + {2'b00, hd_s1} + {3'b000, dtype_s1 == DTYPE_BF16};

@@ -26,7 +26,7 @@ module tb;
   localparam int R_HD_LSB = 9;
   localparam int R_PS_LSB = 11;
   localparam int R_KVH_LSB = 21;
-  localparam int REC_W = 843;
+  localparam int REC_W = 905;
 
   // CACHE LAYOUT CODES
   localparam int DTYPE_BF16 = 0;
