@@ -8,6 +8,7 @@
 -f rtl/bt/bt.f
 -f rtl/kvf/kvf.f
 -f rtl/deq/deq.f
+-f rtl/rope/rope.f
 -f rtl/score/score.f
 -f rtl/wgt/wgt.f
 -f rtl/out/out.f

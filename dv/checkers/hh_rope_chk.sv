@@ -1,0 +1,387 @@
+// Bound assertions of hh_rope: one item out per cycle, banks, write rules, key order and phases.
+module hh_rope_chk #(
+    parameter DOT_WIDTH = 128
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         deq_rope_cfg_we,
+    input logic         deq_rope_cfg_bank,
+    input logic [  1:0] deq_rope_cfg_mode,
+    input logic [  1:0] deq_rope_cfg_dim,
+    input logic [  1:0] deq_rope_cfg_hd,
+    input logic [ 23:0] deq_rope_cfg_kfirst,
+    input logic         deq_rope_cfg_tree,
+    input logic [ 23:0] deq_rope_cfg_prefix,
+    input logic [  6:0] deq_rope_cfg_tsize,
+    input logic         deq_rope_f_we,
+    input logic         deq_rope_f_bank,
+    input logic [  4:0] deq_rope_f_beat,
+    input logic [255:0] deq_rope_f_data,
+    input logic         deq_rope_map_we,
+    input logic         deq_rope_map_bank,
+    input logic [  3:0] deq_rope_map_beat,
+    input logic [255:0] deq_rope_map_data,
+    input logic         deq_k_valid,
+    input logic [  1:0] deq_k_kind,
+    input logic [  1:0] deq_k_tag,
+    input logic [ 23:0] deq_k_pos,
+    input logic         deq_k_chunk,
+    input logic         rope_k_valid,
+    input logic [  1:0] rope_k_kind,
+    input logic [  1:0] rope_k_tag,
+    input logic         path_take,
+    input logic         path_long,
+    input logic         path_bank,
+    input logic         path_next
+);
+
+  `include "hh_pipe.vh"
+
+  localparam logic [1:0] KIND_DATA_C = 2'd0;
+  localparam logic [1:0] KIND_START_C = 2'd1;
+  localparam logic [1:0] KIND_END_C = 2'd2;
+  localparam int LANES = DOT_WIDTH / 2;
+  localparam int KEY_RING = 128;  // keys between a key's entry and its lanes' steps
+
+  wire in_start = deq_k_valid && (deq_k_kind == KIND_START_C);
+  wire in_end = deq_k_valid && (deq_k_kind == KIND_END_C);
+  wire in_data = deq_k_valid && (deq_k_kind == KIND_DATA_C);
+  wire short_out = deq_k_valid && !path_take;
+
+  // A run from random values takes the reset of a flop whose reset net already
+  // holds its active value only at the first edge, so checks start after it.
+  logic powered = 1'b0;
+
+  always @(posedge clk) powered <= 1'b1;
+
+  // ONE ITEM PER CYCLE
+  a_one_out :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) !(path_long && short_out))
+  else $error("a long-path and a short-path item leave hh_rope in one cycle");
+
+  a_out_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) rope_k_valid == (path_long || short_out));
+
+  // The gate sends nothing after the END of a RoPE pass until that pass has left.
+  a_gate_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      (in_end && path_take) |=> !deq_k_valid [* ROPE_LAT]);
+
+  // ITEM ORDER
+  // START and JOB_END come between passes, data and END inside one. The path
+  // proof assumes this order and the gate's wait above.
+  logic pass_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_open <= 1'b0;
+    else if (in_start) pass_open <= 1'b1;
+    else if (in_end) pass_open <= 1'b0;
+  end
+
+  a_item_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      deq_k_valid |-> pass_open == (deq_k_kind == KIND_DATA_C || deq_k_kind == KIND_END_C))
+  else $error("item of kind %0d where a pass is %s", deq_k_kind, pass_open ? "open" : "closed");
+
+  // LONG-PATH LATENCY
+  logic [4:0] long_hist[ROPE_LAT];  // {entered, kind, tag}
+  int unsigned live;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 0;
+    else if (live < 64) live <= live + 1;
+  end
+  always_ff @(posedge clk) begin
+    long_hist[0] <= {path_take, deq_k_kind, deq_k_tag};
+    for (int t = 1; t < ROPE_LAT; t++) long_hist[t] <= long_hist[t-1];
+  end
+  a_long_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      (live > ROPE_LAT) |-> (path_long == long_hist[ROPE_LAT-1][4]) &&
+      (!path_long || {rope_k_kind, rope_k_tag} == long_hist[ROPE_LAT-1][3:0]));
+
+  // BANKS
+  // Pass n takes bank n mod 2, as the query banks do, and every pass's settings
+  // are written, in pass order, before its START and after the bank's previous
+  // pass has left.
+  logic starts_odd;
+  logic cfg_odd;
+  logic [1:0] written;  // settings in since the bank's last START
+  logic [1:0] busy;  // from START until the END has left
+  logic busy_bank;
+  int unsigned since_write[2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_odd <= 1'b0;
+      cfg_odd <= 1'b0;
+      written <= 2'b00;
+      busy <= 2'b00;
+      busy_bank <= 1'b0;
+      since_write[0] <= 100;
+      since_write[1] <= 100;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if ((deq_rope_cfg_we && deq_rope_cfg_bank == 1'(b)) || (deq_rope_f_we && deq_rope_f_bank == 1'(b)) ||
+            (deq_rope_map_we && deq_rope_map_bank == 1'(b)))
+          since_write[b] <= 0;
+        else if (since_write[b] < 100) since_write[b] <= since_write[b] + 1;
+      end
+      if (in_start) begin
+        starts_odd <= !starts_odd;
+        written[path_next] <= 1'b0;
+        busy[path_next] <= 1'b1;
+        busy_bank <= path_next;
+      end
+      if (deq_rope_cfg_we) begin
+        cfg_odd <= !cfg_odd;
+        written[deq_rope_cfg_bank] <= 1'b1;
+      end
+      if ((in_end && !path_take) || (path_long && rope_k_kind == KIND_END_C))
+        busy[busy_bank] <= 1'b0;
+    end
+  end
+
+  a_bank_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) in_start |-> path_next == starts_odd);
+
+  a_bank_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) in_start |=> path_bank == !starts_odd);
+
+  a_cfg_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      deq_rope_cfg_we |-> deq_rope_cfg_bank == cfg_odd)
+  else $error("pass settings written out of pass order");
+
+  a_cfg_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) in_start |-> written[path_next])
+  else $error("START of a pass whose settings were not written");
+
+  a_beats_after_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      (deq_rope_f_we |-> written[deq_rope_f_bank]) and
+      (deq_rope_map_we |-> written[deq_rope_map_bank]));
+
+  a_bank_idle_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      (deq_rope_cfg_we |-> !busy[deq_rope_cfg_bank]) and
+      (deq_rope_f_we |-> !busy[deq_rope_f_bank]) and
+      (deq_rope_map_we |-> !busy[deq_rope_map_bank]))
+  else $error("bank written while its pass is in hh_rope");
+
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) in_start |-> since_write[path_next] >= 3)
+  else $error("START before its bank writes have landed");
+
+  // SETTINGS SEEN BY THE CHECKER
+  logic [1:0] cfg_mode_c[2];
+  logic [1:0] cfg_dim_c[2];
+  logic [1:0] cfg_hd_c[2];
+  logic [23:0] cfg_kfirst_c[2];
+  logic cfg_tree_c[2];
+  logic [23:0] cfg_prefix_c[2];
+  logic [6:0] cfg_tsize_c[2];
+  logic [47:0] freq_c[2][128];
+  logic [63:0] bitmap_c[2][64];
+  always_ff @(posedge clk) begin
+    if (deq_rope_cfg_we) begin
+      cfg_mode_c[deq_rope_cfg_bank] <= deq_rope_cfg_mode;
+      cfg_dim_c[deq_rope_cfg_bank] <= deq_rope_cfg_dim;
+      cfg_hd_c[deq_rope_cfg_bank] <= deq_rope_cfg_hd;
+      cfg_kfirst_c[deq_rope_cfg_bank] <= deq_rope_cfg_kfirst;
+      cfg_tree_c[deq_rope_cfg_bank] <= deq_rope_cfg_tree;
+      cfg_prefix_c[deq_rope_cfg_bank] <= deq_rope_cfg_prefix;
+      cfg_tsize_c[deq_rope_cfg_bank] <= deq_rope_cfg_tsize;
+    end
+    if (deq_rope_f_we) begin
+      for (int w = 0; w < 4; w++)
+      freq_c[deq_rope_f_bank][4*deq_rope_f_beat+w] <= deq_rope_f_data[64*w+:48];
+    end
+    if (deq_rope_map_we) begin
+      for (int w = 0; w < 4; w++)
+      bitmap_c[deq_rope_map_bank][4*deq_rope_map_beat+w] <= deq_rope_map_data[64*w+:64];
+    end
+  end
+
+  a_path_choice :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      in_start |-> path_take == (cfg_mode_c[path_next] != 2'd0))
+  else $error("START takes the wrong path");
+
+  // KEY ORDER
+  // The keys of a RoPE pass arrive at consecutive positions from its first key,
+  // and the chunks of a key at d = 256 on consecutive cycles.
+  logic pass_wide;
+  int unsigned pass_pairs;  // R / 2
+  logic [23:0] next_pos;
+  logic chunk_due;
+  int unsigned pass_keys;
+  logic [23:0] key_phase_pos[KEY_RING];  // phase positions of the latest keys
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_due <= 1'b0;
+    end else begin
+      if (in_start) begin
+        pass_wide  <= (cfg_hd_c[path_next] == 2'd2);
+        pass_pairs <= (32 << cfg_hd_c[path_next]) >> cfg_dim_c[path_next];
+        next_pos   <= cfg_kfirst_c[path_next];
+        pass_keys  <= 0;
+      end
+      chunk_due <= in_data && path_take && pass_wide && !deq_k_chunk;
+      if (in_data && path_take && !deq_k_chunk) begin
+        next_pos  <= deq_k_pos + 24'd1;
+        pass_keys <= pass_keys + 1;
+      end
+    end
+  end
+
+  function automatic logic [23:0] phase_position(logic bank, logic [23:0] pos);
+    logic [24:0] offset;
+    int count;
+    offset = {1'b0, pos} - {1'b0, cfg_prefix_c[bank]};
+    if (!cfg_tree_c[bank] || offset[24] || offset >= 25'(cfg_tsize_c[bank])) return pos;
+    count = 0;
+    for (int b = 0; b < 64; b++)
+    if (b < cfg_tsize_c[bank] && bitmap_c[bank][offset[5:0]][b]) count++;
+    return cfg_prefix_c[bank] + 24'((count == 0 ? 1 : count) - 1);
+  endfunction
+
+  // A pass of any length is checked, because each key's phase position is kept
+  // only until its lanes have stepped, in a ring indexed by the key's number.
+  always_ff @(posedge clk) begin
+    if (in_data && path_take && !deq_k_chunk)
+      key_phase_pos[pass_keys%KEY_RING] <= phase_position(path_bank, deq_k_pos);
+  end
+
+  a_key_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      (in_data && path_take && !deq_k_chunk) |-> deq_k_pos == next_pos)
+  else $error("key at %0d where the pass expects %0d", deq_k_pos, next_pos);
+
+  a_chunk_pair :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+      (in_data && path_take) |-> (deq_k_chunk == chunk_due) && (pass_wide || !deq_k_chunk));
+
+  // PHASES
+  // Every lane is checked at every step, not a rotating selection, because that
+  // made the densest RoPE test (perf_rope_stream) take only about a fifth more
+  // CPU time than four watched lanes. The checker reads the lanes by upward name
+  // from the bound hh_rope, because a port list cannot be written as a loop.
+  logic [LANES-1:0] lane_en;
+  logic [LANES-1:0] lane_slot;
+  logic [47:0] lane_phase[LANES];
+  for (genvar r = 0; r < LANES; r++) begin : g_tap
+    assign lane_en[r] = g_lane[r].u_lane.key_en;
+    assign lane_slot[r] = g_lane[r].u_lane.key_slot;
+    assign lane_phase[r] = g_lane[r].u_lane.lane_phase;
+  end
+
+  // The n-th step of a lane's slot in a pass belongs to the pass's n-th key.
+  int unsigned lane_steps[LANES][2];
+  always_ff @(posedge clk) begin
+    if (in_start || lane_en != 0) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (in_start) begin
+          lane_steps[r][0] <= 0;
+          lane_steps[r][1] <= 0;
+        end else if (lane_en[r]) begin
+          lane_steps[r][lane_slot[r]] <= lane_steps[r][lane_slot[r]] + 1;
+        end
+      end
+    end
+  end
+
+  // Frequency beats written since the bank's settings
+  logic [31:0] freq_seen[2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_seen[0] <= '0;
+      freq_seen[1] <= '0;
+    end else begin
+      if (deq_rope_cfg_we) freq_seen[deq_rope_cfg_bank] <= '0;
+      if (deq_rope_f_we) freq_seen[deq_rope_f_bank][deq_rope_f_beat] <= 1'b1;
+    end
+  end
+
+  function automatic logic [47:0] phase_of(logic [23:0] pos, logic [47:0] freq);
+    logic [71:0] product;
+    product = 72'(pos) * 72'(freq);
+    return product[47:0];
+  endfunction
+
+  // The lanes' checks are formed once per cycle at the clock edge and asserted in
+  // the next cycle, because checks that followed every change of a lane's phase
+  // took longer to simulate.
+  logic [LANES-1:0] step_bad;
+  logic [LANES-1:0] freq_bad;
+  logic [LANES-1:0] phase_bad;
+  logic [LANES-1:0] count_bad;
+  int bad_lane;
+  int count_lane;
+  logic [47:0] bad_phase;
+  logic [47:0] bad_want;
+  wire long_end_out = path_long && (rope_k_kind == KIND_END_C);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_bad  <= '0;
+      freq_bad  <= '0;
+      phase_bad <= '0;
+      count_bad <= '0;
+    end else begin
+      step_bad  <= '0;
+      freq_bad  <= '0;
+      phase_bad <= '0;
+      count_bad <= '0;
+      for (int r = LANES - 1; r >= 0; r--) begin
+        if (lane_en[r]) begin
+          int unsigned n;
+          int unsigned pair;
+          logic [47:0] want;
+          n = lane_steps[r][lane_slot[r]];
+          pair = r + LANES * int'(lane_slot[r]);
+          want = phase_of(key_phase_pos[n%KEY_RING], freq_c[path_bank][pair]);
+          step_bad[r]  <= !(n < pass_keys && pass_keys - n <= KEY_RING);
+          freq_bad[r]  <= !freq_seen[path_bank][pair/4];
+          phase_bad[r] <= (lane_phase[r] != want);
+          if (lane_phase[r] !== want) begin
+            bad_lane  <= r;
+            bad_phase <= lane_phase[r];
+            bad_want  <= want;
+          end
+        end
+        // Pair r + 64 s steps once per key when it lies below R / 2, and never otherwise.
+        if (long_end_out && (lane_steps[r][0] != (r < pass_pairs ? pass_keys : 0) ||
+                             lane_steps[r][1] != (r + LANES < pass_pairs ? pass_keys : 0))) begin
+          count_bad[r] <= 1'b1;
+          count_lane   <= r;
+        end
+      end
+    end
+  end
+
+  function automatic int first_lane(logic [LANES-1:0] lanes);
+    for (int r = 0; r < LANES; r++) if (lanes[r]) return r;
+    return -1;
+  endfunction
+
+  a_step_key :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) step_bad == 0)
+  else $error("lane %0d stepped for a key that had not entered", first_lane($sampled(step_bad)));
+
+  a_freq_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) freq_bad == 0)
+  else
+    $error(
+        "lane %0d stepped a pair whose frequency was not loaded", first_lane($sampled(freq_bad))
+    );
+
+  // A message shows the registers of the latest failure, which stay until the next one.
+  a_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) phase_bad == 0)
+  else $error("lane %0d: phase %h, expected %h", bad_lane, bad_phase, bad_want);
+
+  a_step_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) count_bad == 0)
+  else $error("lane %0d stepped other than once per key below R / 2", count_lane);
+
+endmodule
+
+bind hh_rope hh_rope_chk #(.DOT_WIDTH(DOT_WIDTH)) u_chk (.*);
