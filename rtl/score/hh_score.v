@@ -66,14 +66,14 @@ module hh_score #(
   input [NUM_ROWS*POS_W-1:0] deq_tree_lo;
   output score_bank_free;
 
-  // DECODED KEYS
+  // KEYS
   input deq_k_valid;
   input [KIND_W-1:0] deq_k_kind;
   input [TAG_W-1:0] deq_k_tag;
   input [POS_W-1:0] deq_k_pos;
   input deq_k_chunk;
   input deq_k_last;
-  input [DOT_WIDTH*DEC_W-1:0] deq_k_elem;
+  input [DOT_WIDTH*KEY_W-1:0] deq_k_elem;
   input [FP32_W-1:0] deq_k_scale;
   input deq_k_nonfinite;
 
@@ -96,8 +96,8 @@ module hh_score #(
   localparam TREE_AT = SCORE_TREE_LAT;  // attend bits meet the tree rule
   localparam MUL_AT = COMB_AT + ADD_LAT;  // key sums enter the multiply
   localparam DIM_W = 9;
-  localparam DOT_MAG_W = 39;
-  localparam DOT_EXP_W = DEC_EXP_W + 1;
+  localparam DOT_MAG_W = 47;
+  localparam DOT_EXP_W = KEY_EXP_W + 1;
   localparam QELEM_W = BF16_W;
   localparam QSEL_W = 4;  // one-hot {bank, chunk}
   localparam [QSEL_W-1:0] ONE_SEL = 1;
@@ -211,10 +211,10 @@ module hh_score #(
   // their products zero whatever the query flops hold.
   integer r;
   wire [DOT_WIDTH-1:0] score_in_mask = deq_k_chunk ? score_mask1_q : score_mask0_q;
-  wire [DOT_WIDTH*DEC_W-1:0] score_in_elem;
+  wire [DOT_WIDTH*KEY_W-1:0] score_in_elem;
   generate
     for (e = 0; e < DOT_WIDTH; e = e + 1) begin : g_kmask
-      assign score_in_elem[e*DEC_W+:DEC_W] = deq_k_elem[e*DEC_W+:DEC_W] & {DEC_W{score_in_mask[e]}};
+      assign score_in_elem[e*KEY_W+:KEY_W] = deq_k_elem[e*KEY_W+:KEY_W] & {KEY_W{score_in_mask[e]}};
     end
   endgenerate
 
@@ -227,7 +227,7 @@ module hh_score #(
     end
   end
 
-  reg [DOT_WIDTH*DEC_W-1:0] score_k_elem_s0;
+  reg [DOT_WIDTH*KEY_W-1:0] score_k_elem_s0;
   reg [QSEL_W*NUM_ROWS-1:0] score_sel_s0;
   always @(posedge clk) begin
     score_k_elem_s0 <= score_in_elem;

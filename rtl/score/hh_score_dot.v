@@ -14,23 +14,28 @@ module hh_score_dot #(
   `include "hh_arith.vh"
 
   // WINDOW
-  // Products are aligned 16 bits left of their exponent into a 32-bit window.
-  localparam PM_W = 2 * DEC_MAG_W;
-  localparam WIN_W = 32;
-  localparam SUM_W = 40;  // |S| < 2^39 for 128 products
+  // Products are aligned 16 bits left of their exponent into a 40-bit window.
+  localparam QMAG_W = 8;  // BF16 significand
+  localparam PM_W = QMAG_W + KEY_MAG_W;
+  localparam WIN_W = PM_W + 16;
+  // Shifts of 40 to 63 empty the window by themselves, so only 64 and above
+  // need the explicit clear.
+  localparam SHIFT_SEL_W = 6;
+  localparam SHIFT_CUT = 2 ** SHIFT_SEL_W;
+  localparam SUM_W = 48;  // |S| < 2^47 for 128 products
+  localparam TOP_W = SUM_W - WIN_W;
   localparam MAG_W = SUM_W - 1;
-  localparam [MAG_W-1:0] TWO = 2;
-  localparam PE_W = DEC_EXP_W + 1;
+  localparam [MAG_W-1:0] ONE = 1;
+  localparam PE_W = KEY_EXP_W + 1;
   localparam SH_W = PE_W + 1;
-  localparam CNT_W = $clog2(DOT_WIDTH + 1);
-  localparam TERMS = DOT_WIDTH + 1;  // products and the negation carries
+  localparam TERMS = DOT_WIDTH + 1;  // products and the negation correction
   localparam CSA_CUT = 1;
   localparam PARTS = DOT_WIDTH / 8;  // exponent maxima handed to stage 2
   localparam signed [PE_W-1:0] PE_NONE = {1'b1, {(PE_W - 1) {1'b0}}};
 
   input clk;
   input [DOT_WIDTH*BF16_W-1:0] query;
-  input [DOT_WIDTH*DEC_W-1:0] key;
+  input [DOT_WIDTH*KEY_W-1:0] key;
   output sign;  // of S, four cycles after the inputs
   output [MAG_W-1:0] magnitude;  // abs(S)
   output [PE_W-1:0] exponent;  // E + 134 of the same chunk
@@ -46,21 +51,21 @@ module hh_score_dot #(
   generate
     for (j = 0; j < DOT_WIDTH; j = j + 1) begin : g_prod
       wire [BF16_W-1:0] q = query[j*BF16_W+:BF16_W];
-      wire [DEC_W-1:0] k = key[j*DEC_W+:DEC_W];
+      wire [KEY_W-1:0] k = key[j*KEY_W+:KEY_W];
       wire q_normal = (q[14:7] != 8'd0);
-      wire [DEC_MAG_W-1:0] q_mag = {q_normal, q[6:0]};
+      wire [QMAG_W-1:0] q_mag = {q_normal, q[6:0]};
       wire [7:0] q_exp = q_normal ? q[14:7] : 8'd1;
-      wire [DEC_MAG_W-1:0] k_mag = k[DEC_MAG_LSB+:DEC_MAG_W];
-      wire signed [DEC_EXP_W-1:0] k_exp = k[DEC_EXP_LSB+:DEC_EXP_W];
+      wire [KEY_MAG_W-1:0] k_mag = k[KEY_MAG_LSB+:KEY_MAG_W];
+      wire signed [KEY_EXP_W-1:0] k_exp = k[KEY_EXP_LSB+:KEY_EXP_W];
       wire nonzero = (q_mag != 0) && (k_mag != 0);
-      wire signed [PE_W-1:0] pe = {2'b00, q_exp} + {k_exp[DEC_EXP_W-1], k_exp};
+      wire signed [PE_W-1:0] pe = {3'b000, q_exp} + {k_exp[KEY_EXP_W-1], k_exp};
 
       // The gate changes no value but keeps unset query flops past d out of the sum
       // in simulation.
       assign dot_pm[j*PM_W+:PM_W] = (q_mag * k_mag) & {PM_W{nonzero}};
       // Exclude zero products
       assign dot_pe[j*PE_W+:PE_W] = nonzero ? pe : PE_NONE;
-      assign dot_neg[j] = nonzero && (q[15] ^ k[DEC_SIGN_BIT]);
+      assign dot_neg[j] = nonzero && (q[15] ^ k[KEY_SIGN_BIT]);
     end
   endgenerate
 
@@ -102,28 +107,31 @@ module hh_score_dot #(
 
   // STAGE 2: ALIGNMENT
   // A_j = floor(pm_j * 2^16 / 2^(E - pe_j)). A negative term enters the tree
-  // inverted, and the count of negative terms completes its negation.
+  // inverted inside the window only. One correction term completes every negation,
+  // count - count * 2^40, so the compressors above the window see only carries.
   wire [TERMS*SUM_W-1:0] dot_terms;
   generate
     for (j = 0; j < DOT_WIDTH; j = j + 1) begin : g_align
       wire signed [PE_W-1:0] pe = dot_pe_s1[j*PE_W+:PE_W];
       wire signed [SH_W-1:0] shift = {dot_emax[PE_W-1], dot_emax} - {pe[PE_W-1], pe};
+      wire far = (shift >= SHIFT_CUT);
       wire [WIN_W-1:0] window = {dot_pm_s1[j*PM_W+:PM_W], {(WIN_W - PM_W) {1'b0}}};
-      wire [WIN_W-1:0] aligned = (shift >= WIN_W) ? {WIN_W{1'b0}} : (window >> shift[4:0]);
-      wire [SUM_W-1:0] term = {{(SUM_W - WIN_W) {1'b0}}, aligned};
-      assign dot_terms[j*SUM_W+:SUM_W] = dot_neg_s1[j] ? ~term : term;
+      wire [WIN_W-1:0] aligned = far ? {WIN_W{1'b0}} : (window >> shift[SHIFT_SEL_W-1:0]);
+      assign dot_terms[j*SUM_W+:SUM_W] = {{TOP_W{1'b0}}, aligned ^ {WIN_W{dot_neg_s1[j]}}};
     end
   endgenerate
 
-  reg [CNT_W-1:0] dot_neg_count;
+  // The count fits the bits above the window for up to 255 products.
+  reg [TOP_W-1:0] dot_neg_count;
   integer c;
   always @(*) begin
-    dot_neg_count = {CNT_W{1'b0}};
+    dot_neg_count = {TOP_W{1'b0}};
     for (c = 0; c < DOT_WIDTH; c = c + 1) begin
-      dot_neg_count = dot_neg_count + {{(CNT_W - 1) {1'b0}}, dot_neg_s1[c]};
+      dot_neg_count = dot_neg_count + {{(TOP_W - 1) {1'b0}}, dot_neg_s1[c]};
     end
   end
-  assign dot_terms[DOT_WIDTH*SUM_W+:SUM_W] = {{(SUM_W - CNT_W) {1'b0}}, dot_neg_count};
+  wire [TOP_W-1:0] dot_neg_top = -dot_neg_count;
+  assign dot_terms[DOT_WIDTH*SUM_W+:SUM_W] = {dot_neg_top, {(WIN_W - TOP_W) {1'b0}}, dot_neg_count};
 
   // STAGES 2 AND 3: TREE
   wire [SUM_W-1:0] dot_csa_sum;
@@ -140,27 +148,27 @@ module hh_score_dot #(
       .carry(dot_csa_carry)
   );
 
+  // STAGE 3: FINAL ADD
+  // The tree takes about half of stage 3, so S is completed here and stage 4
+  // only forms its magnitude.
   reg [ PE_W-1:0] dot_emax_s2;
   reg [ PE_W-1:0] dot_emax_s3;
-  reg [SUM_W-1:0] dot_sum_s3;
-  reg [SUM_W-1:0] dot_carry_s3;
+  reg [SUM_W-1:0] dot_total_s3;
   always @(posedge clk) begin
     dot_emax_s2  <= dot_emax;
     dot_emax_s3  <= dot_emax_s2;
-    dot_sum_s3   <= dot_csa_sum;
-    dot_carry_s3 <= dot_csa_carry;
+    dot_total_s3 <= dot_csa_sum + dot_csa_carry;
   end
 
-  // STAGE 4: FINAL ADD
-  // S and -S are formed side by side, so the sign only selects between them.
-  wire [SUM_W-1:0] dot_total = dot_sum_s3 + dot_carry_s3;
-  wire [MAG_W-1:0] dot_negated = ~dot_sum_s3[MAG_W-1:0] + ~dot_carry_s3[MAG_W-1:0] + TWO;
+  // STAGE 4: MAGNITUDE
+  wire dot_negative = dot_total_s3[SUM_W-1];
+  wire [MAG_W-1:0] dot_negated = ~dot_total_s3[MAG_W-1:0] + ONE;
   reg dot_sign_s4;
   reg [MAG_W-1:0] dot_mag_s4;
   reg [PE_W-1:0] dot_emax_s4;
   always @(posedge clk) begin
-    dot_sign_s4 <= dot_total[SUM_W-1];
-    dot_mag_s4  <= dot_total[SUM_W-1] ? dot_negated : dot_total[MAG_W-1:0];
+    dot_sign_s4 <= dot_negative;
+    dot_mag_s4  <= dot_negative ? dot_negated : dot_total_s3[MAG_W-1:0];
     dot_emax_s4 <= dot_emax_s3;
   end
 
