@@ -40,8 +40,10 @@ hh_bt        block-table reads, pool bounds check, prefetch buffer of
              checked pages
 hh_kvf       burst planning and issue on K and V, ID allocation, reorder
              buffers, per-token scales, key assembly, entry gate, V delay
-hh_deq       query load, scale tables, element decode, scale products,
-             non-finite detection
+hh_deq       query load, scale tables, loads of the rotation banks, element
+             decode, scale products, non-finite detection
+hh_rope      frequency and depth banks, key phases, pair rotators, path
+             mux
 hh_score     query banks, dot-product array, score scaling, saturation,
              masking
 hh_wgt       score differences, sigmoid and log-sigmoid units, exponential
@@ -93,6 +95,7 @@ keys                          ``kvf_k_*``      one K chunk, or a marker  valid o
 values                        ``kvf_v_*``      one V chunk               valid only
 decoded keys                  ``deq_k_*``      decoded chunk, scale      valid only
 decoded values                ``deq_v_*``      decoded chunk, scale      valid only
+rotated keys                  ``rope_k_*``     key chunk, scale          valid only
 query load                    ``deq_q_*``      one query beat            write only
 scores                        ``score_*``      8 scores, attend bits     valid only
 weights                       ``wgt_*``        8 row operations          valid only
@@ -162,25 +165,36 @@ record index at parse and passes the record address in the job
 (``J_MADDR``). ``hh_seq`` gives every active row of a tree pass the same
 bounds, from the window's cut of the prefix to the last key, so the walk,
 the page reads and the read-once rule work exactly as for a prefill pass. It
-also passes the tree size, PREFIX, the window and the address of the pass's
-first bitmap word in the pass record (``R_TREE_BIT``, ``R_TSIZE``,
-``R_PREFIX``, ``R_WINDOW``, ``R_MADDR``). These fields are read only together
-with ``R_TREE_BIT``, so other passes leave them as the job holds them. Every
-pass record also carries the query token of each row (``R_TOKEN``), from the
-fold of rows onto tokens that ``hh_seq`` already makes for the bounds.
+also passes the tree size, PREFIX and the window in the pass record
+(``R_TREE_BIT``, ``R_TSIZE``, ``R_PREFIX``, ``R_WINDOW``), with the pass's
+bitmap burst. These fields are read only together with ``R_TREE_BIT``, so
+other passes leave them as the job holds them. Every pass record also carries
+the query token of each row (``R_TOKEN``), from the fold of rows onto tokens
+that ``hh_seq`` already makes for the bounds. The burst fields are:
 
-``hh_deq`` reads the pass's bitmap words on its own M-port ID, in one burst of
-one to three beats issued beside the query bursts, and under the same abort
-check, room reservation and outstanding count. Each pass slot of ``hh_deq_tree``
-keeps the rows' tokens, the lane of the pass's first word and the tree size.
-The unit takes each row's word from the beats by its token, clears the bits
-at or above the tree size, counts the remaining bits and forms the row's own
-lower bound in three stages, then
-writes the bitmap and the bound into the pass's query bank through the
-``deq_tree_*`` port. The burst counts as done only once these rows are
-written, so ``deq_q_loaded``, and with it the entry gate, waits for the
-bitmaps as it waits for the queries. A bitmap burst answered with an error
-reports MASK_READ.
+============ ==========================================================
+field        meaning
+============ ==========================================================
+``R_MADDR``  address of the burst's first beat
+``R_MLEN``   beats of the burst minus one
+``R_MWORD``  word of token 0 within the burst
+============ ==========================================================
+
+A RoPE tree pass reads every node's word from the record's first one, so
+that ``hh_rope`` can count depths, and any other tree pass reads only the
+words of its rows.
+
+``hh_deq`` reads the pass's bitmap words on its own M-port ID, in one burst
+issued beside the query bursts, and under the same abort check, room
+reservation and outstanding count. Each pass slot of ``hh_deq_tree`` keeps
+the rows' tokens, the lane of the pass's first word and the tree size. The
+unit takes each row's word from the beats by its token, clears the bits at
+or above the tree size, counts the remaining bits and forms the row's own
+lower bound in three stages, then writes the bitmap and the bound into the
+pass's query bank through the ``deq_tree_*`` port. The burst counts as done
+only once these rows are written, so ``deq_q_loaded``, and with it the entry
+gate, waits for the bitmaps as it waits for the queries. A bitmap burst
+answered with an error reports MASK_READ.
 
 ``hh_score`` keeps a 64-bit bitmap and a lower bound per row in each bank,
 and takes the tree flag and PREFIX from its pass record at START. At START of
@@ -192,6 +206,128 @@ stage compares the position with PREFIX and forms the offset into the tree,
 and the second selects the bitmap bit. The result joins the existing bound
 check, so tree passes run at the key rate of prefill passes. Outside tree
 passes the rule gives all ones.
+
+Key rotation
+------------
+
+``hh_rope`` sits between ``hh_deq`` and ``hh_score`` and rotates the keys of
+RoPE passes as they load, as the arithmetic specification defines (Key
+rotation). It sees every item of the decoded key stream. Items of a RoPE pass,
+from its START to its END, take the long path of ``ROPE_LAT`` (12) cycles
+through the rotator, and every other item, JOB_END included, takes the short
+path, a mux with no register, so a job without RoPE keeps its latency. The
+elements leave in the key format (``KEY_*`` in ``hh_arith.vh``): 16-bit
+magnitudes and 10-bit exponents. Elements that are not rotated are mapped
+exactly.
+
+Banks
+  ``hh_rope`` keeps two banks beside the query banks, and pass n uses bank
+  n mod 2, counted from every START whatever its path. ``hh_deq`` loads them
+  through three write ports, listed below. A bank holds the pass's settings,
+  128 frequencies F_i and as many phase accumulators, of which a pass uses
+  R / 2, and a 64-entry depth table, all in flops. Pair i is held by lane
+  i mod 64, in slot i / 64.
+
+Reads
+  ``hh_cmd`` forms the frequency record's address, ROPE_BASE plus 1024 times
+  ROPE_INDEX, at parse. ``hh_seq`` copies it, ROPE_MODE and ROPE_DIM into
+  every pass record of the job (``R_RADDR``, ``R_RMODE``, ``R_RDIM``), and
+  ``R_RMODE`` is 0 in the records of other jobs. ``hh_deq`` writes the
+  settings of every pass record it takes into the pass's bank in the next
+  cycle, RoPE or not. For a RoPE pass it then issues one frequency burst of
+  R / 8 beats (2 to 32) from ``R_RADDR``, after the scale-table and bitmap
+  bursts and before the query bursts, under the same abort check, room
+  reservation and outstanding count. Every frequency beat is written into the
+  bank as it returns, and so is every bitmap beat of a RoPE tree pass. The
+  pass's ``deq_q_loaded`` waits for the frequency burst as it waits for the
+  queries, and a frequency burst answered with an error reports ROPE_READ.
+
+Write ports
+  ============================ ===== ================================================
+  signal                       width meaning
+  ============================ ===== ================================================
+  ``deq_rope_cfg_we``          1     settings of one pass, for every pass record
+                                     that ``hh_deq`` handles
+  ``deq_rope_cfg_bank``        1     the pass's query bank
+  ``deq_rope_cfg_mode``        2     ROPE_MODE, 0 for a pass without RoPE
+  ``deq_rope_cfg_dim``         2     ROPE_DIM code (R = d, d / 2, d / 4)
+  ``deq_rope_cfg_hd``          2     HEAD_DIM code
+  ``deq_rope_cfg_kfirst``      24    position of the pass's first key (``R_KFIRST``)
+  ``deq_rope_cfg_tree``        1     tree pass (``R_TREE_BIT``)
+  ``deq_rope_cfg_prefix``      24    PREFIX (``R_PREFIX``)
+  ``deq_rope_cfg_tsize``       7     tree size N (``R_TSIZE``)
+  ``deq_rope_f_we``            1     one beat of the frequency record
+  ``deq_rope_f_bank``          1     the pass's query bank
+  ``deq_rope_f_beat``          5     beat b of the record, words 4b to 4b + 3
+  ``deq_rope_f_data``          256   the beat as read, bits 63:48 of each word
+                                     ignored
+  ``deq_rope_map_we``          1     one beat of the tree-mask record
+  ``deq_rope_map_bank``        1     the pass's query bank
+  ``deq_rope_map_beat``        4     beat b of the record, nodes 4b to 4b + 3
+  ``deq_rope_map_data``        256   the beat as read
+  ============================ ===== ================================================
+
+  The settings of a pass are written before its first frequency or bitmap
+  beat, and every write of a pass comes no later than the cycle of its
+  ``deq_q_loaded`` pulse. A bank is written only after the END of its earlier
+  pass has passed ``hh_score``, which ``score_bank_free`` already tells
+  ``hh_deq``. A RoPE pass writes beats 0 to R / 8 − 1 of its frequency record,
+  and a RoPE tree pass every beat that holds the bitmaps of nodes 0 to N − 1.
+  Writes take at most three cycles to reach the bank. ``deq_q_loaded`` leads the
+  pass's START at ``hh_rope`` by at least five cycles, so the bank is complete
+  before the START.
+
+Phases
+  Each accumulator holds p · F_i mod 2^48 for the position p of the pass's
+  next key. A frequency beat loads F_i and the base product
+  KFIRST · F_i mod 2^48 of its four words. The write pipeline, which every
+  lane shares, forms each base product from two products of F_i, by the low
+  and by the high 12 bits of KFIRST. Each key of the pass then adds F_i once
+  to the accumulators of its slot. A tree key j = PREFIX + m is at
+  p = j + (c_m − 1 − m), so its phase adds the small product
+  (c_m − 1 − m) · F_i, a 7-bit signed factor taken in four radix-4 Booth
+  digits, to the accumulator. c_m − 1 comes from the depth table, which
+  counts the set bits below N of each bitmap beat as it is written. The
+  phase is therefore exact for every key that follows the pass's order: keys
+  at consecutive positions from KFIRST, the keys of a tree pass included. The
+  bound checker asserts that order, and the phase of every lane at every
+  step. The formal phase proof covers one lane and one word of a beat at a
+  reduced width, so the depth table, the tree offset and delta and the wiring
+  of beats to lanes are checked by that simulation check only.
+
+Rotator
+  64 lanes each rotate one pair per cycle. Lane r takes elements (2r, 2r + 1)
+  of its chunk for interleaved pairs, and (r, r + R / 2) for half pairs with
+  r < R / 2 and R ≤ 128. The other lanes carry two elements past R through
+  unchanged. Half pairs at d = 256 and R = 256 form pairs 0 to 63 in the
+  cycle after chunk 0, from chunk 0 held in the input register and chunk 1
+  arriving, and pairs 64 to 127 a cycle later, so every chunk still leaves
+  ``ROPE_LAT`` cycles after it arrived. Results of the first group are held
+  until the chunk they belong to leaves. The stages are:
+
+  ===== ==========================================================================
+  cycle work
+  ===== ==========================================================================
+  0     item arrives, tree offset, depth and phase factor of the key
+  1     input register
+  2     Booth digits, phase and accumulator step, magnitudes times C, exponents T
+  3     alignment shift, signs, micro-rotation 1
+  4–10  micro-rotations 2 to 15, two per cycle
+  11    micro-rotation 16, quadrant fold, rounding, output format
+  12    the item leaves ``hh_rope``
+  ===== ==========================================================================
+
+Path rule
+  At a START, ``hh_rope`` steps its bank and takes the long path when the
+  bank's settings name RoPE. The START, the pass's keys and its END take that
+  path, and the path returns to short after the END. A marker on the long
+  path travels in a side pipeline of ``ROPE_LAT`` stages beside the lanes.
+  The change from the long to the short path is safe because the entry gate
+  emits nothing after an END until ``out_release``, so the rotator is empty
+  when the next item arrives, and a short-path item followed by a long-path
+  one is never overtaken. The gate sets each key's V delay from its pass's
+  RoPE bit, ``V_DELAY`` plus ``ROPE_LAT`` for a RoPE pass. The bound checker
+  asserts that no two items leave ``hh_rope`` in one cycle.
 
 Weights and substream merge
 ---------------------------
@@ -229,6 +365,17 @@ beat s of a row holding elements 32 s to 32 s + 31, and ``out_rd_last`` marks
 the last beat of the pass. ``hh_mrg`` keeps a buffer slot per row, so a row is
 written as soon as its beats are in, and ``hh_out`` is released after 8 d / 32
 beats.
+
+The row buffer has four one-port banks of 64 beats, and data beat k of a row
+sits in bank k mod 4. A read-out beat is written in one cycle to two banks (an
+output row in BF16) or to all four (a partial state), while the writer reads
+one bank per cycle for the M port. Where the two meet on a bank, the read-out
+beat is written and the writer's read waits. The gate holds the next pass until
+the read-out ends, whereas the writer only has to free a row's slot before the
+next read-out reaches that row. A read-out beat therefore waits only for its
+row's slot, and the read-out of an END takes 8 d / 32 cycles unless a slot
+still holds a row of the previous pass. The final rows of a merge job are
+written by the merge datapath, which waits for the writer's reads instead.
 
 Reorder buffers
 ---------------

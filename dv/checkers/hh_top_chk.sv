@@ -74,7 +74,10 @@ module hh_top_chk (
     axm_rid,
     axm_rdata,
     axm_rresp,
-    axm_rlast
+    axm_rlast,
+    rope_path_start,
+    rope_path_next,
+    score_bank_next
 );
 
   `include "hh_defs.vh"
@@ -156,6 +159,9 @@ module hh_top_chk (
   input [M_DATA_W-1:0] axm_rdata;
   input [1:0] axm_rresp;
   input axm_rlast;
+  input rope_path_start;
+  input rope_path_next;
+  input score_bank_next;
 
   localparam int KV_SIZE = 7;
   localparam int M_SIZE = 5;
@@ -473,6 +479,9 @@ module hh_top_chk (
   bit w_in_burst;
   logic [15:0] cmpl_count;  // entries checked
   logic [15:0] cmpl_issued;  // entry writes issued
+  bit cmpl_seen;  // an entry was checked at the last edge
+  logic [7:0] cmpl_code;  // its code and sub-code
+  logic [7:0] cmpl_subcode;
 
   function automatic bit in_cring(logic [ADDR_W-1:0] addr);
     longint unsigned low = longint'(cring_base);
@@ -498,10 +507,13 @@ module hh_top_chk (
     else $error("completion for descriptor %0d, head at %0d", dindex, dring_head);
     a_cmpl_fields :
     assert (entry[M_DATA_W-1:64] == '0 && entry[23:18] == '0 && entry[47:40] == '0 &&
-            entry[C_ERROR_BIT] == (code != ERR_NONE) && code <= ERR_MASK_READ &&
+            entry[C_ERROR_BIT] == (code != ERR_NONE) && code <= ERR_ROPE_READ &&
             (subcode == MAL_NONE || code == ERR_DESC_MALFORMED) &&
-            (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_TREE_RANGE)))
+            (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_ROPE_RANGE)))
     else $error("completion %0d has bad fields: %h", cmpl_count, entry[63:0]);
+    cmpl_seen = 1'b1;
+    cmpl_code = code;
+    cmpl_subcode = subcode;
     cmpl_count++;
   endtask
 
@@ -511,10 +523,14 @@ module hh_top_chk (
       aw_is_cmpl.delete();
       aw_cmpl_addr.delete();
       w_first.delete();
-      w_in_burst  = 1'b0;
-      cmpl_count  = '0;
+      w_in_burst = 1'b0;
+      cmpl_count = '0;
       cmpl_issued = '0;
+      cmpl_seen = 1'b0;
+      cmpl_code = '0;
+      cmpl_subcode = '0;
     end else begin
+      cmpl_seen = 1'b0;
       if (axm_awvalid && axm_awready) begin
         aw_is_cmpl.push_back(in_cring(axm_awaddr));
         aw_cmpl_addr.push_back(axm_awaddr);
@@ -541,10 +557,33 @@ module hh_top_chk (
     end
   end
 
+  // Key rotation banks
+  // A START reaches hh_rope only after the previous pass was released, so every
+  // earlier START has passed hh_score and the two bank counters must agree.
+  a_rope_bank_follows_query_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rope_path_start |-> rope_path_next == score_bank_next);
+
   // COVER POINTS
   c_cring_full :
   cover property (@(posedge clk)
       live && cring_log2 != 0 && (cmpl_issued - cring_cons) == (16'd1 << cring_log2));
+
+  // Key rotation: a frequency read error and every RoPE parse check
+  c_rope_read :
+  cover property (@(posedge clk) cmpl_seen && cmpl_code == ERR_ROPE_READ);
+
+  c_rope_mode_check :
+  cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_ROPE_MODE);
+
+  c_rope_dim_check :
+  cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_ROPE_DIM);
+
+  c_rope_job_check :
+  cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_ROPE_JOB);
+
+  c_rope_range_check :
+  cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_ROPE_RANGE);
 
   c_pool_last_page :
   cover property (@(posedge clk) axk_arvalid && axk_arready &&
@@ -553,4 +592,9 @@ module hh_top_chk (
 
 endmodule
 
-bind hh_top hh_top_chk u_top_chk (.*);
+bind hh_top hh_top_chk u_top_chk (
+    .*,
+    .rope_path_start(u_rope.u_path.path_start),
+    .rope_path_next (u_rope.u_path.path_next),
+    .score_bank_next(u_score.score_bank_next_q)
+);

@@ -373,6 +373,36 @@ module hh_top #(
   wire [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
   wire [NUM_ROWS*POS_W-1:0] deq_tree_lo;
 
+  // ROTATION BANKS
+  wire deq_rope_cfg_we;
+  wire deq_rope_cfg_bank;
+  wire [RMODE_W-1:0] deq_rope_cfg_mode;
+  wire [RDIM_W-1:0] deq_rope_cfg_dim;
+  wire [HD_W-1:0] deq_rope_cfg_hd;
+  wire [POS_W-1:0] deq_rope_cfg_kfirst;
+  wire deq_rope_cfg_tree;
+  wire [POS_W-1:0] deq_rope_cfg_prefix;
+  wire [TSIZE_W-1:0] deq_rope_cfg_tsize;
+  wire deq_rope_f_we;
+  wire deq_rope_f_bank;
+  wire [ROPE_FBEAT_W-1:0] deq_rope_f_beat;
+  wire [M_DATA_W-1:0] deq_rope_f_data;
+  wire deq_rope_map_we;
+  wire deq_rope_map_bank;
+  wire [ROPE_MBEAT_W-1:0] deq_rope_map_beat;
+  wire [M_DATA_W-1:0] deq_rope_map_data;
+
+  // ROTATED KEYS
+  wire rope_k_valid;
+  wire [KIND_W-1:0] rope_k_kind;
+  wire [TAG_W-1:0] rope_k_tag;
+  wire [POS_W-1:0] rope_k_pos;
+  wire rope_k_chunk;
+  wire rope_k_last;
+  wire [DOT_WIDTH*KEY_W-1:0] rope_k_elem;
+  wire [FP32_W-1:0] rope_k_scale;
+  wire rope_k_nonfinite;
+
   // SCORES
   wire score_valid;
   wire [KIND_W-1:0] score_kind;
@@ -801,61 +831,123 @@ module hh_top #(
       .NUM_ROWS (NUM_ROWS),
       .DOT_WIDTH(DOT_WIDTH)
   ) u_deq (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .cmd_abort        (cmd_abort),
-      .seq_deq_rec_valid(seq_deq_rec_valid),
-      .deq_rec_pop      (deq_rec_pop),
-      .seq_deq_rec      (seq_deq_rec),
-      .deq_m_arvalid    (deq_m_arvalid),
-      .mp_deq_arready   (mp_deq_arready),
-      .deq_m_araddr     (deq_m_araddr),
-      .deq_m_arlen      (deq_m_arlen),
-      .mp_deq_rvalid    (mp_deq_rvalid),
-      .mp_deq_rdata     (mp_deq_rdata),
-      .mp_deq_rresp     (mp_deq_rresp),
-      .mp_deq_rlast     (mp_deq_rlast),
-      .deq_q_we         (deq_q_we),
-      .deq_q_bank       (deq_q_bank),
-      .deq_q_row        (deq_q_row),
-      .deq_q_beat       (deq_q_beat),
-      .deq_q_data       (deq_q_data),
-      .deq_q_nonfinite  (deq_q_nonfinite),
-      .deq_q_loaded     (deq_q_loaded),
-      .score_bank_free  (score_bank_free),
-      .deq_tree_we      (deq_tree_we),
-      .deq_tree_bank    (deq_tree_bank),
-      .deq_tree_bitmap  (deq_tree_bitmap),
-      .deq_tree_lo      (deq_tree_lo),
-      .kvf_k_valid      (kvf_k_valid),
-      .kvf_k_kind       (kvf_k_kind),
-      .kvf_k_tag        (kvf_k_tag),
-      .kvf_k_pos        (kvf_k_pos),
-      .kvf_k_chunk      (kvf_k_chunk),
-      .kvf_k_last       (kvf_k_last),
-      .kvf_k_data       (kvf_k_data),
-      .kvf_k_scale      (kvf_k_scale),
-      .kvf_v_valid      (kvf_v_valid),
-      .kvf_v_chunk      (kvf_v_chunk),
-      .kvf_v_data       (kvf_v_data),
-      .kvf_v_scale      (kvf_v_scale),
-      .deq_k_valid      (deq_k_valid),
-      .deq_k_kind       (deq_k_kind),
-      .deq_k_tag        (deq_k_tag),
-      .deq_k_pos        (deq_k_pos),
-      .deq_k_chunk      (deq_k_chunk),
-      .deq_k_last       (deq_k_last),
-      .deq_k_elem       (deq_k_elem),
-      .deq_k_scale      (deq_k_scale),
-      .deq_k_nonfinite  (deq_k_nonfinite),
-      .deq_v_valid      (deq_v_valid),
-      .deq_v_chunk      (deq_v_chunk),
-      .deq_v_elem       (deq_v_elem),
-      .deq_v_scale      (deq_v_scale),
-      .deq_v_nonfinite  (deq_v_nonfinite),
-      .deq_fault_valid  (deq_fault_valid),
-      .deq_fault_tag    (deq_fault_tag),
-      .deq_fault_code   (deq_fault_code)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .cmd_abort          (cmd_abort),
+      .seq_deq_rec_valid  (seq_deq_rec_valid),
+      .deq_rec_pop        (deq_rec_pop),
+      .seq_deq_rec        (seq_deq_rec),
+      .deq_m_arvalid      (deq_m_arvalid),
+      .mp_deq_arready     (mp_deq_arready),
+      .deq_m_araddr       (deq_m_araddr),
+      .deq_m_arlen        (deq_m_arlen),
+      .mp_deq_rvalid      (mp_deq_rvalid),
+      .mp_deq_rdata       (mp_deq_rdata),
+      .mp_deq_rresp       (mp_deq_rresp),
+      .mp_deq_rlast       (mp_deq_rlast),
+      .deq_q_we           (deq_q_we),
+      .deq_q_bank         (deq_q_bank),
+      .deq_q_row          (deq_q_row),
+      .deq_q_beat         (deq_q_beat),
+      .deq_q_data         (deq_q_data),
+      .deq_q_nonfinite    (deq_q_nonfinite),
+      .deq_q_loaded       (deq_q_loaded),
+      .score_bank_free    (score_bank_free),
+      .deq_tree_we        (deq_tree_we),
+      .deq_tree_bank      (deq_tree_bank),
+      .deq_tree_bitmap    (deq_tree_bitmap),
+      .deq_tree_lo        (deq_tree_lo),
+      .deq_rope_cfg_we    (deq_rope_cfg_we),
+      .deq_rope_cfg_bank  (deq_rope_cfg_bank),
+      .deq_rope_cfg_mode  (deq_rope_cfg_mode),
+      .deq_rope_cfg_dim   (deq_rope_cfg_dim),
+      .deq_rope_cfg_hd    (deq_rope_cfg_hd),
+      .deq_rope_cfg_kfirst(deq_rope_cfg_kfirst),
+      .deq_rope_cfg_tree  (deq_rope_cfg_tree),
+      .deq_rope_cfg_prefix(deq_rope_cfg_prefix),
+      .deq_rope_cfg_tsize (deq_rope_cfg_tsize),
+      .deq_rope_f_we      (deq_rope_f_we),
+      .deq_rope_f_bank    (deq_rope_f_bank),
+      .deq_rope_f_beat    (deq_rope_f_beat),
+      .deq_rope_f_data    (deq_rope_f_data),
+      .deq_rope_map_we    (deq_rope_map_we),
+      .deq_rope_map_bank  (deq_rope_map_bank),
+      .deq_rope_map_beat  (deq_rope_map_beat),
+      .deq_rope_map_data  (deq_rope_map_data),
+      .kvf_k_valid        (kvf_k_valid),
+      .kvf_k_kind         (kvf_k_kind),
+      .kvf_k_tag          (kvf_k_tag),
+      .kvf_k_pos          (kvf_k_pos),
+      .kvf_k_chunk        (kvf_k_chunk),
+      .kvf_k_last         (kvf_k_last),
+      .kvf_k_data         (kvf_k_data),
+      .kvf_k_scale        (kvf_k_scale),
+      .kvf_v_valid        (kvf_v_valid),
+      .kvf_v_chunk        (kvf_v_chunk),
+      .kvf_v_data         (kvf_v_data),
+      .kvf_v_scale        (kvf_v_scale),
+      .deq_k_valid        (deq_k_valid),
+      .deq_k_kind         (deq_k_kind),
+      .deq_k_tag          (deq_k_tag),
+      .deq_k_pos          (deq_k_pos),
+      .deq_k_chunk        (deq_k_chunk),
+      .deq_k_last         (deq_k_last),
+      .deq_k_elem         (deq_k_elem),
+      .deq_k_scale        (deq_k_scale),
+      .deq_k_nonfinite    (deq_k_nonfinite),
+      .deq_v_valid        (deq_v_valid),
+      .deq_v_chunk        (deq_v_chunk),
+      .deq_v_elem         (deq_v_elem),
+      .deq_v_scale        (deq_v_scale),
+      .deq_v_nonfinite    (deq_v_nonfinite),
+      .deq_fault_valid    (deq_fault_valid),
+      .deq_fault_tag      (deq_fault_tag),
+      .deq_fault_code     (deq_fault_code)
+  );
+
+  // KEY ROTATION
+  // Every key item passes here. Keys of passes without RoPE leave in the same
+  // cycle, widened to the key format with their values unchanged.
+  hh_rope #(
+      .DOT_WIDTH(DOT_WIDTH)
+  ) u_rope (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .deq_rope_cfg_we    (deq_rope_cfg_we),
+      .deq_rope_cfg_bank  (deq_rope_cfg_bank),
+      .deq_rope_cfg_mode  (deq_rope_cfg_mode),
+      .deq_rope_cfg_dim   (deq_rope_cfg_dim),
+      .deq_rope_cfg_hd    (deq_rope_cfg_hd),
+      .deq_rope_cfg_kfirst(deq_rope_cfg_kfirst),
+      .deq_rope_cfg_tree  (deq_rope_cfg_tree),
+      .deq_rope_cfg_prefix(deq_rope_cfg_prefix),
+      .deq_rope_cfg_tsize (deq_rope_cfg_tsize),
+      .deq_rope_f_we      (deq_rope_f_we),
+      .deq_rope_f_bank    (deq_rope_f_bank),
+      .deq_rope_f_beat    (deq_rope_f_beat),
+      .deq_rope_f_data    (deq_rope_f_data),
+      .deq_rope_map_we    (deq_rope_map_we),
+      .deq_rope_map_bank  (deq_rope_map_bank),
+      .deq_rope_map_beat  (deq_rope_map_beat),
+      .deq_rope_map_data  (deq_rope_map_data),
+      .deq_k_valid        (deq_k_valid),
+      .deq_k_kind         (deq_k_kind),
+      .deq_k_tag          (deq_k_tag),
+      .deq_k_pos          (deq_k_pos),
+      .deq_k_chunk        (deq_k_chunk),
+      .deq_k_last         (deq_k_last),
+      .deq_k_elem         (deq_k_elem),
+      .deq_k_scale        (deq_k_scale),
+      .deq_k_nonfinite    (deq_k_nonfinite),
+      .rope_k_valid       (rope_k_valid),
+      .rope_k_kind        (rope_k_kind),
+      .rope_k_tag         (rope_k_tag),
+      .rope_k_pos         (rope_k_pos),
+      .rope_k_chunk       (rope_k_chunk),
+      .rope_k_last        (rope_k_last),
+      .rope_k_elem        (rope_k_elem),
+      .rope_k_scale       (rope_k_scale),
+      .rope_k_nonfinite   (rope_k_nonfinite)
   );
 
   // SCORE ARRAY
@@ -879,15 +971,15 @@ module hh_top #(
       .deq_tree_bitmap    (deq_tree_bitmap),
       .deq_tree_lo        (deq_tree_lo),
       .score_bank_free    (score_bank_free),
-      .deq_k_valid        (deq_k_valid),
-      .deq_k_kind         (deq_k_kind),
-      .deq_k_tag          (deq_k_tag),
-      .deq_k_pos          (deq_k_pos),
-      .deq_k_chunk        (deq_k_chunk),
-      .deq_k_last         (deq_k_last),
-      .deq_k_elem         (deq_k_elem),
-      .deq_k_scale        (deq_k_scale),
-      .deq_k_nonfinite    (deq_k_nonfinite),
+      .deq_k_valid        (rope_k_valid),
+      .deq_k_kind         (rope_k_kind),
+      .deq_k_tag          (rope_k_tag),
+      .deq_k_pos          (rope_k_pos),
+      .deq_k_chunk        (rope_k_chunk),
+      .deq_k_last         (rope_k_last),
+      .deq_k_elem         (rope_k_elem),
+      .deq_k_scale        (rope_k_scale),
+      .deq_k_nonfinite    (rope_k_nonfinite),
       .score_valid        (score_valid),
       .score_kind         (score_kind),
       .score_tag          (score_tag),
