@@ -1,4 +1,4 @@
-// Bound checker of hh_mrg: M-port bursts and handshakes, row slots, job-done order.
+// Bound checker of hh_mrg: M-port bursts and handshakes, row slots and buffer, job-done order.
 module hh_mrg_chk #(
     parameter NUM_ROWS = 8
 ) (
@@ -40,7 +40,15 @@ module hh_mrg_chk #(
     input logic [3:0] wr_rd_bank,
     input logic [3:0] join_banks,
     input logic in_write,
-    input logic [3:0] in_banks
+    input logic [3:0] in_banks,
+    input logic [5:0] in_addr,
+    input logic [1023:0] in_data,
+    input logic [5:0] join_addr,
+    input logic [1023:0] join_data,
+    input logic [5:0] wr_rd_addr,
+    input logic [1023:0] buf_rdata,
+    input logic wr_slot_free,
+    input logic [$clog2(NUM_ROWS)-1:0] wr_slot_row
 );
 
   localparam logic [1:0] KIND_START = 2'd1;
@@ -141,12 +149,74 @@ module hh_mrg_chk #(
       join_slot_set |-> !slot_full_q[join_slot_row]);
   a_one_slot_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_slot_set && join_slot_set));
+  // The intake and the writer's reads never meet on a bank, so neither is lost.
   a_bank_in :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_write |-> (in_banks & wr_rd_bank) == 4'd0);
   a_bank_join :
   assert property (@(posedge clk) disable iff (!rst_n)
       (join_banks & wr_rd_bank) == 4'd0 && !(in_write && join_banks != 4'd0));
+
+  // ROW BUFFER CONTENTS
+  // A beat is written once while its slot is free, read at most once, and read back
+  // as written. Freeing a slot forgets the beats that a skipped row left unread.
+  localparam int BANKS = 4;
+  localparam int BUF_DEPTH = 64;
+  localparam int BEAT_W = 256;
+
+  logic [BUF_DEPTH-1:0] written_q[BANKS];
+  logic [BEAT_W-1:0] shadow_q[BANKS][BUF_DEPTH];
+  logic [BEAT_W-1:0] expect_q[BANKS];
+  logic [BANKS-1:0] read_pend_q;
+  logic [BANKS-1:0] write_banks;
+  logic [5:0] write_addr;
+  logic [BANKS*BEAT_W-1:0] write_data;
+  logic [BANKS-1:0] write_twice;
+  logic [BANKS-1:0] read_unwritten;
+  logic [BANKS-1:0] read_wrong;
+
+  assign write_banks = (in_write ? in_banks : 4'd0) | join_banks;
+  assign write_addr  = in_write ? in_addr : join_addr;
+  assign write_data  = in_write ? in_data : join_data;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      write_twice[b]    = write_banks[b] && written_q[b][write_addr];
+      read_unwritten[b] = wr_rd_bank[b] && !written_q[b][wr_rd_addr];
+      read_wrong[b]     = read_pend_q[b] && (buf_rdata[b*BEAT_W+:BEAT_W] != expect_q[b]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) written_q[b] <= '0;
+      read_pend_q <= '0;
+    end else begin
+      read_pend_q <= wr_rd_bank;
+      for (int b = 0; b < BANKS; b++) begin
+        if (wr_rd_bank[b]) begin
+          written_q[b][wr_rd_addr] <= 1'b0;
+          expect_q[b] <= shadow_q[b][wr_rd_addr];
+        end
+        if (wr_slot_free) begin
+          for (int a = 0; a < BUF_DEPTH / NUM_ROWS; a++) begin
+            written_q[b][{wr_slot_row, 3'(a)}] <= 1'b0;
+          end
+        end
+        if (write_banks[b]) begin
+          written_q[b][write_addr] <= 1'b1;
+          shadow_q[b][write_addr]  <= write_data[b*BEAT_W+:BEAT_W];
+        end
+      end
+    end
+  end
+
+  a_beat_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n) write_twice == 4'd0);
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) read_unwritten == 4'd0);
+  a_read_as_written :
+  assert property (@(posedge clk) disable iff (!rst_n) read_wrong == 4'd0);
 
   // JOB DONE
   // A done waits for every write of its job, and a job has at most one fault report.

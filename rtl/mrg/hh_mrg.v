@@ -241,8 +241,6 @@ module hh_mrg #(
   wire [BANKS-1:0] in_banks = pass_fp32 ? {BANKS{1'b1}} : (out_rd_slice[0] ? 4'b1100 : 4'b0011);
   wire [BUF_ADDR_W-1:0] in_addr = pass_fp32 ? {out_rd_row, out_rd_slice} :
                                   {out_rd_row, 1'b0, out_rd_slice[SLICE_W-1:1]};
-  wire [BANKS-1:0] wr_rd_bank;
-  wire bank_clash = |(in_banks & wr_rd_bank);
 
   wire [RD_LANES*BF16_W-1:0] in_bf16;
   wire [RD_LANES*BF16_W-1:0] in_bf16_row = out_rd_poison ? {RD_LANES{BF16_CANON_NAN}} :
@@ -264,13 +262,17 @@ module hh_mrg #(
 
   assign mrg_rd_ready = rd_start ? (wq_ready && seq_mrg_rec_valid && !join_busy) :
                         rd_job_end ? (wq_ready && !join_busy) :
-                        row_kept ? (row_room && !bank_clash) : 1'b1;
+                        row_kept ? row_room : 1'b1;
   assign mrg_rec_pop = rd_beat && rd_start;
   assign wq_push = rd_beat && (rd_start || rd_job_end);
 
   wire [SLICE_W-1:0] slice_last = (pass_hd_q == HD_64) ? 3'd1 : (pass_hd_q == HD_256) ? 3'd7 : 3'd3;
   wire row_last_beat = (out_rd_slice == slice_last);
   wire in_write = rd_beat && row_kept;
+
+  // The intake wins a bank over the writer's read, because the read-out sits on the
+  // critical path of every pass switch. The writer catches up between read-outs.
+  wire [BANKS-1:0] in_write_banks = in_write ? in_banks : {BANKS{1'b0}};
 
   assign in_slot_set  = in_write && row_last_beat;
   assign in_slot_skip = cmd_abort[pass_tag_q];
@@ -279,6 +281,7 @@ module hh_mrg #(
   wire [BANKS-1:0] join_banks;
   wire [BUF_ADDR_W-1:0] join_addr;
   wire [BANKS*M_DATA_W-1:0] join_data;
+  wire [BANKS-1:0] wr_rd_bank;
   wire [BUF_ADDR_W-1:0] wr_rd_addr;
   wire [BANKS*M_DATA_W-1:0] buf_rdata;
 
@@ -336,6 +339,7 @@ module hh_mrg #(
       .slot_poison     (slot_poison_q),
       .wr_slot_free    (wr_slot_free),
       .wr_slot_row     (wr_slot_row),
+      .in_write_banks  (in_write_banks),
       .wr_rd_bank      (wr_rd_bank),
       .wr_rd_addr      (wr_rd_addr),
       .buf_rdata       (buf_rdata),

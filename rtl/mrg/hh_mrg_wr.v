@@ -21,6 +21,7 @@ module hh_mrg_wr #(
     slot_poison,
     wr_slot_free,
     wr_slot_row,
+    in_write_banks,
     wr_rd_bank,
     wr_rd_addr,
     buf_rdata,
@@ -81,6 +82,7 @@ module hh_mrg_wr #(
   output [ROW_W-1:0] wr_slot_row;
 
   // ROW BUFFER
+  input [BANKS-1:0] in_write_banks;  // banks the read-out intake writes
   output [BANKS-1:0] wr_rd_bank;
   output [BUF_ADDR_W-1:0] wr_rd_addr;
   input [BANKS*M_DATA_W-1:0] buf_rdata;
@@ -280,13 +282,15 @@ module hh_mrg_wr #(
   wire is_header = b_fp32 && (rec_beat == {BEAT_W{1'b0}});
   wire [4:0] data_beat = b_fp32 ? rec_beat[4:0] - 1'b1 : rec_beat[4:0];  // 32 data beats at most
   wire w_last = (w_beat_q == b_len - 1'b1);
-  wire w_issue = burst_valid && !b_skip && wbuf_room;
+  wire [BANKS-1:0] w_bank = 4'b0001 << data_beat[1:0];
+  wire w_bank_free = is_header || ((w_bank & in_write_banks) == {BANKS{1'b0}});
+  wire w_issue = burst_valid && !b_skip && wbuf_room && w_bank_free;
 
   assign burst_pop = burst_valid && (b_skip || (w_issue && w_last));
   assign wr_slot_free = burst_valid && b_row_end && (b_skip || (w_issue && w_last));
   assign wr_slot_row = b_row;
 
-  assign wr_rd_bank = (w_issue && !is_header) ? (4'b0001 << data_beat[1:0]) : {BANKS{1'b0}};
+  assign wr_rd_bank = (w_issue && !is_header) ? w_bank : {BANKS{1'b0}};
   assign wr_rd_addr = {b_row, data_beat[4:2]};
 
   always @(posedge clk or negedge rst_n) begin
