@@ -245,7 +245,7 @@ module tb_host (
         REG_CRING_CONS, REG_KPOOL_BASE_LO, REG_KPOOL_BASE_HI, REG_VPOOL_BASE_LO,
         REG_VPOOL_BASE_HI, REG_POOL_PAGES, REG_PAGE_STRIDE, REG_KSCALE_BASE_LO,
         REG_KSCALE_BASE_HI, REG_VSCALE_BASE_LO, REG_VSCALE_BASE_HI, REG_SCALE_STRIDE,
-        REG_WDOG_LIMIT, REG_MASK_BASE_LO, REG_MASK_BASE_HI};
+        REG_WDOG_LIMIT, REG_MASK_BASE_LO, REG_MASK_BASE_HI, REG_ROPE_BASE_LO, REG_ROPE_BASE_HI};
   endfunction
 
   // With +overlap_reads a write to such a register goes out together with a read of
@@ -335,6 +335,8 @@ module tb_host (
       REG_SCALE_STRIDE: scale_stride = value & 32'hFFFF_FF00;
       REG_MASK_BASE_LO: mask_base[31:0] = value & 32'hFFFF_F000;
       REG_MASK_BASE_HI: mask_base[47:32] = value[15:0];
+      REG_ROPE_BASE_LO: rope_base[31:0] = value & 32'hFFFF_F000;
+      REG_ROPE_BASE_HI: rope_base[47:32] = value[15:0];
       default: ;
     endcase
   endtask
@@ -366,6 +368,7 @@ module tb_host (
     page_stride = 0;
     scale_stride = 0;
     mask_base = '0;
+    rope_base = '0;
     jobs_reset();
   endtask
 

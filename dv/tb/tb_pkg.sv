@@ -176,6 +176,7 @@ package tb_pkg;
   longint unsigned page_stride = 0;
   longint unsigned scale_stride = 0;
   logic [47:0] mask_base = '0;
+  logic [47:0] rope_base = '0;
 
   // PAGES OF THE JOBS IN FLIGHT
   // Every submitted job lists the beats it may read, from its descriptor and block table,
@@ -235,6 +236,9 @@ package tb_pkg;
     longint unsigned kv_first;
     longint unsigned tree_size;
     longint unsigned tree_index;
+    longint unsigned rope_mode;
+    longint unsigned rope_dim;
+    longint unsigned rope_index;
     longint unsigned bt_addr;
     longint unsigned q_addr;
     longint unsigned out_addr;
@@ -262,6 +266,9 @@ package tb_pkg;
     d.kv_first = field(desc, 7, 0, 6);
     d.tree_size = field(desc, 7, 8, 7);
     d.tree_index = field(desc, 7, 16, 16);
+    d.rope_mode = field(desc, 1, 24, 2);
+    d.rope_dim = field(desc, 1, 26, 2);
+    d.rope_index = field(desc, 2, 24, 8);
     d.bt_addr = longint'(desc[256+:64]);
     d.q_addr = longint'(desc[320+:64]);
     d.out_addr = longint'(desc[384+:64]);
@@ -311,8 +318,7 @@ package tb_pkg;
 
     // reserved bits
     if (field(desc, 0, 13, 3) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
-    if (field(desc, 1, 24, 8) != 0 || field(desc, 3, 24, 8) != 0) return 1'b0;
-    if (!one_token && field(desc, 2, 24, 8) != 0) return 1'b0;
+    if (field(desc, 1, 28, 4) != 0 || field(desc, 3, 24, 8) != 0) return 1'b0;
     if (field(desc, 7, 6, 2) != 0 || field(desc, 7, 15, 1) != 0) return 1'b0;
 
     // tree jobs
@@ -320,6 +326,11 @@ package tb_pkg;
     if (d.tree && (d.tree_size > d.length || d.qpos + d.tree_size < d.length)) return 1'b0;
     if (d.tree && d.window != 0 && d.window <= 64) return 1'b0;
     if (d.tree && longint'(mask_base) + 512 * (d.tree_index + 1) > ADDR_END) return 1'b0;
+
+    // key rotation
+    if (d.rope_mode == 3) return 1'b0;
+    if (d.rope_mode != 0 && d.rope_dim == 3) return 1'b0;
+    if (d.rope_mode != 0 && longint'(rope_base) + 1024 * (d.rope_index + 1) > ADDR_END) return 1'b0;
     return 1'b1;
   endfunction
 
