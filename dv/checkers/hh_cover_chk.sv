@@ -1,6 +1,7 @@
 // Cover points of the test plan: job shapes, arithmetic corners, faults and ring states.
 module hh_cover_chk #(
-    parameter NUM_ROWS = 8
+    parameter NUM_ROWS  = 8,
+    parameter DOT_WIDTH = 128
 ) (
     clk,
     rst_n,
@@ -52,7 +53,33 @@ module hh_cover_chk #(
     tree_beat_keep,
     tree_beat_hit,
     tree_beat_lane,
-    tree_beat_below
+    tree_beat_below,
+    rope_cfg_we,
+    rope_cfg_bank,
+    rope_cfg_mode,
+    rope_cfg_dim,
+    rope_cfg_hd,
+    rope_cfg_kfirst,
+    rope_cfg_tree,
+    rope_cfg_prefix,
+    rope_f_we,
+    rope_f_bank,
+    rope_f_data,
+    rope_in_valid,
+    rope_in_kind,
+    rope_in_pos,
+    rope_in_chunk,
+    rope_in_elem,
+    rope_in_nonfinite,
+    rope_bank_rope,
+    rope_start,
+    rope_take,
+    rope_bank,
+    rope_next,
+    rope_step,
+    rope_delta,
+    rope_acc,
+    rope_acc_next
 );
 
   `include "hh_defs.vh"
@@ -62,6 +89,13 @@ module hh_cover_chk #(
 
   localparam [X_W-1:0] X_SAT_HIGH = 34'h0_8000_0000;
   localparam [X_W-1:0] X_SAT_LOW = 34'h3_8000_0000;
+  localparam ROPE_PHASE_W = 48;
+  localparam ROPE_WORDS = M_DATA_W / 64;
+  // Decoded values that only a non-finite element takes: the BF16 exponent
+  // field 255, and the FP8 E4M3 code S.1111.111
+  localparam [DEC_EXP_W-1:0] DEC_EXP_BF16_SPECIAL = 9'd121;
+  localparam [DEC_EXP_W-1:0] DEC_EXP_FP8_TOP = 9'd5;
+  localparam [DEC_MAG_W-1:0] DEC_MAG_FP8_NAN = 8'd15;
 
   input logic clk;
   input logic rst_n;
@@ -114,6 +148,32 @@ module hh_cover_chk #(
   input logic [NUM_ROWS-1:0] tree_beat_hit;
   input logic [NUM_ROWS*MASK_WORD_W-1:0] tree_beat_lane;
   input logic [MASK_WORD_W-1:0] tree_beat_below;
+  input logic rope_cfg_we;  // hh_rope pass settings
+  input logic rope_cfg_bank;
+  input logic [RMODE_W-1:0] rope_cfg_mode;
+  input logic [RDIM_W-1:0] rope_cfg_dim;
+  input logic [HD_W-1:0] rope_cfg_hd;
+  input logic [POS_W-1:0] rope_cfg_kfirst;
+  input logic rope_cfg_tree;
+  input logic [POS_W-1:0] rope_cfg_prefix;
+  input logic rope_f_we;  // hh_rope frequency beats
+  input logic rope_f_bank;
+  input logic [M_DATA_W-1:0] rope_f_data;
+  input logic rope_in_valid;  // hh_rope decoded keys
+  input logic [KIND_W-1:0] rope_in_kind;
+  input logic [POS_W-1:0] rope_in_pos;
+  input logic rope_in_chunk;
+  input logic [DOT_WIDTH*DEC_W-1:0] rope_in_elem;
+  input logic rope_in_nonfinite;
+  input logic [1:0] rope_bank_rope;  // hh_rope_path
+  input logic rope_start;
+  input logic rope_take;
+  input logic rope_bank;
+  input logic rope_next;
+  input logic rope_step;  // hh_rope_phase of pair 0
+  input logic [6:0] rope_delta;
+  input logic [ROPE_PHASE_W-1:0] rope_acc;
+  input logic [ROPE_PHASE_W-1:0] rope_acc_next;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -289,6 +349,162 @@ module hh_cover_chk #(
   cover property (score_valid && score_kind == KIND_END && score_tree && (tree_attended_q != '0) &&
                   ((score_rows & ~tree_attended_q) != '0));
 
+  // ROPE JOBS
+  wire [RMODE_W-1:0] job_rmode = cmd_job[J_RMODE_LSB+:RMODE_W];
+  wire job_rope = job_take && (job_rmode != RMODE_NONE);
+
+  c_rope_job_decode :
+  cover property (job_rope && job_type == JOB_DECODE);
+  c_rope_job_prefill :
+  cover property (job_rope && job_type == JOB_PREFILL);
+  c_rope_job_partition :
+  cover property (job_rope && job_type == JOB_PARTITION);
+  c_rope_job_tree :
+  cover property (job_rope && cmd_job[J_TSIZE_LSB+:TSIZE_W] != '0);
+
+  // A reset while a RoPE job is in flight. The flag has no reset of its own, so that
+  // it still holds when the reset comes, and it starts clear at power-up.
+  logic rope_job_open_q = 1'b0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) rope_job_open_q <= 1'b0;
+    else if (job_rope) rope_job_open_q <= 1'b1;
+    else if (cmd_m_wvalid && mp_cmd_wready) rope_job_open_q <= 1'b0;
+  end
+
+  c_rope_reset_in_job :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && rope_job_open_q);
+
+  // ROPE PASS SETTINGS AT HH_ROPE
+  wire rope_cfg_on = rope_cfg_we && (rope_cfg_mode != RMODE_NONE);
+  wire rope_cfg_inter = rope_cfg_we && (rope_cfg_mode == RMODE_INTERLEAVED);
+  wire rope_cfg_half = rope_cfg_we && (rope_cfg_mode == RMODE_HALF);
+
+  c_rope_interleaved_full :
+  cover property (rope_cfg_inter && rope_cfg_dim == RDIM_FULL);
+  c_rope_interleaved_half :
+  cover property (rope_cfg_inter && rope_cfg_dim == RDIM_HALF);
+  c_rope_interleaved_quarter :
+  cover property (rope_cfg_inter && rope_cfg_dim == RDIM_QUARTER);
+  c_rope_half_pairs_full :
+  cover property (rope_cfg_half && rope_cfg_dim == RDIM_FULL);
+  c_rope_half_pairs_half :
+  cover property (rope_cfg_half && rope_cfg_dim == RDIM_HALF);
+  c_rope_half_pairs_quarter :
+  cover property (rope_cfg_half && rope_cfg_dim == RDIM_QUARTER);
+
+  c_rope_head_dim_64 :
+  cover property (rope_cfg_on && rope_cfg_hd == HD_64);
+  c_rope_head_dim_128 :
+  cover property (rope_cfg_on && rope_cfg_hd == HD_128);
+  c_rope_head_dim_256 :
+  cover property (rope_cfg_on && rope_cfg_hd == HD_256);
+
+  // Settings of both banks, as hh_rope holds them
+  logic [RMODE_W-1:0] bank_mode_q[2];
+  logic [RDIM_W-1:0] bank_dim_q[2];
+  logic [HD_W-1:0] bank_hd_q[2];
+  logic [POS_W-1:0] bank_kfirst_q[2];
+  logic bank_tree_q[2];
+  logic [POS_W-1:0] bank_prefix_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        bank_mode_q[b]   <= RMODE_NONE;
+        bank_dim_q[b]    <= RDIM_FULL;
+        bank_hd_q[b]     <= HD_64;
+        bank_kfirst_q[b] <= '0;
+        bank_tree_q[b]   <= 1'b0;
+        bank_prefix_q[b] <= '0;
+      end
+    end else if (rope_cfg_we) begin
+      bank_mode_q[rope_cfg_bank]   <= rope_cfg_mode;
+      bank_dim_q[rope_cfg_bank]    <= rope_cfg_dim;
+      bank_hd_q[rope_cfg_bank]     <= rope_cfg_hd;
+      bank_kfirst_q[rope_cfg_bank] <= rope_cfg_kfirst;
+      bank_tree_q[rope_cfg_bank]   <= rope_cfg_tree;
+      bank_prefix_q[rope_cfg_bank] <= rope_cfg_prefix;
+    end
+  end
+
+  // ROPE KEYS AT HH_ROPE
+  // A key of a RoPE pass takes the long path, and its pass settings sit in the
+  // bank that hh_rope_path names from the cycle after START.
+  wire rope_key = rope_take && rope_in_valid && (rope_in_kind == KIND_DATA);
+  wire [RMODE_W-1:0] key_mode = bank_mode_q[rope_bank];
+  wire [RDIM_W-1:0] key_dim = bank_dim_q[rope_bank];
+  wire [HD_W-1:0] key_hd = bank_hd_q[rope_bank];
+  wire key_cross = (key_mode == RMODE_HALF) && (key_hd == HD_256) && (key_dim == RDIM_FULL);
+  wire [8:0] key_rotated = (9'd64 << key_hd) >> key_dim;  // R
+
+  c_rope_bank_0 :
+  cover property (rope_key && !rope_bank);
+  c_rope_bank_1 :
+  cover property (rope_key && rope_bank);
+
+  // Half pairs across both chunks at d = 256: chunk 1 arrives while chunk 0 is held
+  c_rope_cross_chunks :
+  cover property (rope_key && key_cross && rope_in_chunk);
+
+  // Tree keys at their depth positions
+  c_rope_tree_key :
+  cover property (rope_key && bank_tree_q[rope_bank] && rope_in_pos >= bank_prefix_q[rope_bank]);
+  c_rope_tree_key_moved :
+  cover property (rope_step && rope_delta != '0);
+
+  // A non-finite element below R, so inside a rotated pair of either style
+  logic rope_nonfinite_rotated;
+  always_comb begin
+    rope_nonfinite_rotated = 1'b0;
+    for (int e = 0; e < DOT_WIDTH; e++) begin
+      logic [DEC_W-1:0] element;
+      logic [DEC_EXP_W-1:0] exponent;
+      logic special;
+      logic [8:0] index;
+      element = rope_in_elem[e*DEC_W+:DEC_W];
+      exponent = element[DEC_EXP_LSB+:DEC_EXP_W];
+      special = (exponent == DEC_EXP_BF16_SPECIAL) ||
+          ((exponent == DEC_EXP_FP8_TOP) && (element[DEC_MAG_LSB+:DEC_MAG_W] == DEC_MAG_FP8_NAN));
+      index = 9'(e) + (rope_in_chunk ? 9'(DOT_WIDTH) : 9'd0);
+      if (special && (index < key_rotated)) rope_nonfinite_rotated = 1'b1;
+    end
+  end
+
+  c_rope_nonfinite_rotated :
+  cover property (rope_key && rope_in_nonfinite && rope_nonfinite_rotated);
+
+  // PATH SWITCH BETWEEN CONSECUTIVE PASSES (RP-1)
+  wire  start_long = rope_bank_rope[rope_next];
+  logic last_long_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_long_q <= 1'b0;
+    else if (rope_start) last_long_q <= start_long;
+  end
+
+  c_rope_pass_then_plain :
+  cover property (rope_start && last_long_q && !start_long);
+  c_plain_then_rope_pass :
+  cover property (rope_start && !last_long_q && start_long);
+
+  // PHASE WRAPS
+  // The accumulator of pair 0 passes a whole turn, and a pass that starts past
+  // its first key has a base product KFIRST x F of a turn or more.
+  logic rope_base_wraps;
+  always_comb begin
+    rope_base_wraps = 1'b0;
+    for (int w = 0; w < ROPE_WORDS; w++) begin
+      logic [POS_W+ROPE_PHASE_W-1:0] product;
+      product = (POS_W + ROPE_PHASE_W)'(bank_kfirst_q[rope_f_bank]) *
+          (POS_W + ROPE_PHASE_W)'(rope_f_data[w*64+:ROPE_PHASE_W]);
+      if (product[POS_W+ROPE_PHASE_W-1:ROPE_PHASE_W] != '0) rope_base_wraps = 1'b1;
+    end
+  end
+
+  c_rope_phase_wraps :
+  cover property (rope_step && rope_acc_next < rope_acc);
+  c_rope_base_wraps :
+  cover property (rope_f_we && rope_base_wraps);
+
   // NON-FINITE KEY OVER A QUERY GROUP
   c_nonfinite_key_group :
   cover property (score_valid && score_kind == KIND_DATA && score_knonfinite && (&score_attend));
@@ -364,6 +580,8 @@ module hh_cover_chk #(
   cover property (cmpl_write && cmpl_code == ERR_WATCHDOG);
   c_code_mask_read :
   cover property (cmpl_write && cmpl_code == ERR_MASK_READ);
+  c_code_rope_read :
+  cover property (cmpl_write && cmpl_code == ERR_ROPE_READ);
 
   // MALFORMED-DESCRIPTOR SUB-CODES
   c_subcode_opcode :
@@ -410,11 +628,20 @@ module hh_cover_chk #(
   cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_WINDOW);
   c_subcode_tree_range :
   cover property (cmpl_malformed && cmpl_subcode == MAL_TREE_RANGE);
+  c_subcode_rope_mode :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_ROPE_MODE);
+  c_subcode_rope_dim :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_ROPE_DIM);
+  c_subcode_rope_job :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_ROPE_JOB);
+  c_subcode_rope_range :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_ROPE_RANGE);
 
 endmodule
 
 bind hh_top hh_cover_chk #(
-    .NUM_ROWS(NUM_ROWS)
+    .NUM_ROWS (NUM_ROWS),
+    .DOT_WIDTH(DOT_WIDTH)
 ) u_cover_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -466,5 +693,31 @@ bind hh_top hh_cover_chk #(
     .tree_beat_keep(u_deq.u_qload.u_tree.tree_beat_keep),
     .tree_beat_hit(u_deq.u_qload.u_tree.tree_hit),
     .tree_beat_lane(u_deq.u_qload.u_tree.tree_lane),
-    .tree_beat_below(u_deq.u_qload.u_tree.tree_beat_below)
+    .tree_beat_below(u_deq.u_qload.u_tree.tree_beat_below),
+    .rope_cfg_we(deq_rope_cfg_we),
+    .rope_cfg_bank(deq_rope_cfg_bank),
+    .rope_cfg_mode(deq_rope_cfg_mode),
+    .rope_cfg_dim(deq_rope_cfg_dim),
+    .rope_cfg_hd(deq_rope_cfg_hd),
+    .rope_cfg_kfirst(deq_rope_cfg_kfirst),
+    .rope_cfg_tree(deq_rope_cfg_tree),
+    .rope_cfg_prefix(deq_rope_cfg_prefix),
+    .rope_f_we(deq_rope_f_we),
+    .rope_f_bank(deq_rope_f_bank),
+    .rope_f_data(deq_rope_f_data),
+    .rope_in_valid(deq_k_valid),
+    .rope_in_kind(deq_k_kind),
+    .rope_in_pos(deq_k_pos),
+    .rope_in_chunk(deq_k_chunk),
+    .rope_in_elem(deq_k_elem),
+    .rope_in_nonfinite(deq_k_nonfinite),
+    .rope_bank_rope(u_rope.u_path.bank_rope),
+    .rope_start(u_rope.u_path.path_start),
+    .rope_take(u_rope.u_path.path_take),
+    .rope_bank(u_rope.u_path.path_bank),
+    .rope_next(u_rope.u_path.path_next),
+    .rope_step(u_rope.g_lane[0].u_lane.u_phase.key_en),
+    .rope_delta(u_rope.g_lane[0].u_lane.u_phase.key_delta),
+    .rope_acc(u_rope.g_lane[0].u_lane.u_phase.u_step.a),
+    .rope_acc_next(u_rope.g_lane[0].u_lane.u_phase.u_step.sum)
 );

@@ -230,7 +230,7 @@ def main():
     for name in sorted(hits):
         state = "hit " if hits[name] else "MISS"
         print(f"  {state} {name:42} {hits[name]}")
-    if not hits:
+    if not hits or misses:
         failed_steps.append("cover points")
 
     if args.missed:
