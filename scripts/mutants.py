@@ -11,7 +11,7 @@ import shutil
 import subprocess
 import sys
 
-UNITS = ["cmd", "seq", "bt", "kvf", "deq", "score", "wgt", "out", "mrg"]
+UNITS = ["cmd", "seq", "bt", "kvf", "deq", "rope", "score", "wgt", "out", "mrg"]
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "result"]
 
@@ -76,8 +76,8 @@ def mutate(text):
     for step in range(len(OPERATORS)):
         old, new = OPERATORS[(start + step) % len(OPERATORS)]
         if old in code and not (old == " < " and "<=" in code and " < " not in code):
-            # Nonblocking assignments are not comparisons.
-            if old == " <= " and re.match(r"^\s*[\w\[\]:+\-\s]+\s<=\s", code):
+            # Nonblocking assignments are not comparisons, whatever their target's index.
+            if old == " <= " and re.match(r"^\s*[\w\[\]{}:+\-*',\s]+\s<=\s", code):
                 continue
             return code.replace(old, new, 1) + sep + comment
     return None
@@ -169,6 +169,9 @@ UNIT_TESTS = {
             "decode_fp8", "read_errors", "random_faults"],
     "deq": ["tree_random_g1", "tree_read_errors", "decode_fp8", "decode_int8", "decode_bf16",
             "nonfinite", "dims"],
+    "rope": ["rope_unit_random", "rope_unit_edges", "rope_unit_modes", "rope_unit_alternate",
+             "rope_decode", "rope_prefill", "rope_tree_random_g1", "rope_alternate",
+             "rope_read_errors", "rope_reset"],
     "score": ["tree_random_g1", "tree_window", "decode_fp8", "decode_int8", "decode_bf16", "dims",
               "window", "score_steps"],
     "wgt": ["wgt_unit", "wgt_model", "dr1_substream", "score_steps", "nonfinite"],
