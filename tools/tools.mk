@@ -56,7 +56,7 @@ GATE_SIM_RUN_ARGS ?= --top {top} --seed {seed} -nospecify --timescale 1ns/10ps \
 # The engine is built at effort 3, because at the default effort its slack moved
 # between -12 and +2 ps on equivalent builds.
 SYNTH_TOP_FLAGS := --keep hh_out_lane --keep-ports --effort 3
-SYNTH_FLAT_UNITS := hh_out_row hh_score
+SYNTH_FLAT_UNITS := hh_out_row hh_score hh_rope
 
 # Fails on a missed or relaxed clock, a period other than the SDC's, and a
 # result note it cannot read.
