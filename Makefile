@@ -209,7 +209,7 @@ PNR_NAME ?= hh_top_r1_d32
 # reset synchronizer is among them because, inside the top's own proof, the
 # checker finds no partner for its output register and would need its rule on
 # reset pulses turned off.
-PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_score hh_wgt hh_out hh_mrg
+PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_rope hh_score hh_wgt hh_out hh_mrg
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
 PNR_FLOW_DIRS := results reports logs
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
