@@ -52,7 +52,8 @@ GATE_SIM_RUN_ARGS ?= --top {top} --seed {seed} -nospecify --timescale 1ns/10ps \
 # time the paths across the lane's borders, and above 4 million cells it times
 # by its estimate alone, without the timing of the whole with longer wires.
 # make synth also builds these units flat: hh_out_row covers the lane's
-# borders, and hh_score is the largest unit that the engine's run builds flat.
+# borders, and hh_score and hh_rope are the largest units that the engine's run
+# builds flat.
 # The engine is built at effort 3, because at the default effort its slack moved
 # between -12 and +2 ps on equivalent builds.
 SYNTH_TOP_FLAGS := --keep hh_out_lane --keep-ports --effort 3
