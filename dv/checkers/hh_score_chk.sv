@@ -127,9 +127,16 @@ module hh_score_chk #(
   a_pass_gap :
   assert property (@(posedge clk) disable iff (!rst_n) in_start |-> (since_end >= SCORE_LAT));
 
-  a_pass_nesting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (in_start |-> !in_pass) and (in_end |-> in_pass) and (in_data |-> in_pass));
+  // Three assertions, because the simulator of the coverage runs does not apply
+  // disable iff to every operand of a property and.
+  a_start_outside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> !in_pass);
+
+  a_end_inside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_pass);
+
+  a_data_inside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) in_data |-> in_pass);
 
   // ATTEND RULE
   // Recomputed at the key's entry from the record's bounds and the bank's tree rows,

@@ -74,10 +74,7 @@ module hh_top_chk (
     axm_rid,
     axm_rdata,
     axm_rresp,
-    axm_rlast,
-    rope_path_start,
-    rope_path_next,
-    score_bank_next
+    axm_rlast
 );
 
   `include "hh_defs.vh"
@@ -159,9 +156,6 @@ module hh_top_chk (
   input [M_DATA_W-1:0] axm_rdata;
   input [1:0] axm_rresp;
   input axm_rlast;
-  input rope_path_start;
-  input rope_path_next;
-  input score_bank_next;
 
   localparam int KV_SIZE = 7;
   localparam int M_SIZE = 5;
@@ -557,13 +551,6 @@ module hh_top_chk (
     end
   end
 
-  // Key rotation banks
-  // A START reaches hh_rope only after the previous pass was released, so every
-  // earlier START has passed hh_score and the two bank counters must agree.
-  a_rope_bank_follows_query_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rope_path_start |-> rope_path_next == score_bank_next);
-
   // COVER POINTS
   c_cring_full :
   cover property (@(posedge clk)
@@ -592,9 +579,4 @@ module hh_top_chk (
 
 endmodule
 
-bind hh_top hh_top_chk u_top_chk (
-    .*,
-    .rope_path_start(u_rope.u_path.path_start),
-    .rope_path_next (u_rope.u_path.path_next),
-    .score_bank_next(u_score.score_bank_next_q)
-);
+bind hh_top hh_top_chk u_top_chk (.*);

@@ -9,6 +9,7 @@ dv/checkers/hh_kvf_slot_chk.sv
 dv/checkers/hh_kvf_gate_prop_chk.sv
 dv/checkers/hh_deq_chk.sv
 dv/checkers/hh_rope_chk.sv
+dv/checkers/hh_rope_bank_chk.sv
 dv/checkers/hh_score_chk.sv
 dv/checkers/hh_out_chk.sv
 dv/checkers/hh_wgt_chk.sv
