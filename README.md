@@ -13,9 +13,9 @@ reference model Python.
    M port <------> hh_cmd ---> hh_seq ---> hh_bt ---> hh_kvf <---- K port, V port
    (256 bit)  ^        (hh_mport)                       |  K chunk     V chunk, fixed delay
               |                  |                      v               |
-              |                  +-----> hh_deq ---> hh_score ---> hh_wgt ---> hh_out
-              |                              |                                   |
-              +------------------------------+--------------- hh_mrg <-----------+
+              |                  +-----> hh_deq ---> hh_rope ---> hh_score ---> hh_wgt ---> hh_out
+              |                              |                                                |
+              +------------------------------+---------------------------- hh_mrg <-----------+
 ```
 
 ## Features
@@ -38,6 +38,13 @@ reference model Python.
   prefix (cut by the window) and the tree tokens that its 64-bit bitmap names.
   The bitmaps are read from a tree-mask table with the queries, and merge
   jobs take several query tokens, so split tree jobs can be merged.
+- Rotary position embedding applied to keys as they load. A decode, prefill
+  or partition job, tree jobs included, may name a frequency record and have
+  the first R = d, d/2 or d/4 elements of every key rotated, as interleaved
+  pairs or half pairs, by the key's position (a tree key's depth position).
+  `hh_rope` holds a multiplier-free rotator for each pair of a chunk and
+  compensates its gain inside the unit. Queries arrive rotated by the host,
+  V is not rotated, and jobs without rotation keep their results bit for bit.
 - Non-finite inputs poison only their rows. Malformed descriptors are rejected
   at parse, out-of-pool block-table entries abort the job before any read to
   them, and bus errors and the watchdog end only their job.
@@ -85,7 +92,7 @@ These run outside CI. The tools each step uses are listed in
 
 | target | what it does |
 | --- | --- |
-| `make synth` | synthesis of the shipped 8 × 128 engine at the ASAP7 slow corner against `syn/hh_top.sdc`, with flat runs of `hh_out_row` and `hh_score`; fails on any missed clock |
+| `make synth` | synthesis of the shipped 8 × 128 engine at the ASAP7 slow corner against `syn/hh_top.sdc`, with flat runs of `hh_out_row`, `hh_score` and `hh_rope`; fails on any missed clock |
 | `make synth-unit UNIT=<module>` | synthesis of one module against `syn/unit.sdc` |
 | `make gate` | the engine's synthesized netlist from X: reset check and one decode job, bit-exact (`dv/gate/README.rst`) |
 | `make pnr` | synthesis, layout and report check at reduced size, and the proofs that the routed netlist equals its RTL: against the synthesized netlist, and that netlist against the RTL unit by unit (`syn/pnr/README.rst`) |
@@ -96,28 +103,35 @@ These run outside CI. The tools each step uses are listed in
 
 | item | target | measured | make target |
 | --- | --- | --- | --- |
-| decode, stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys, latency 200 to 400, reordering | 0.90 keys per cycle | 0.920 | `make test` (`perf_stream`, seed 30) |
-| decode, one job over 8 KV heads | 0.90 | 0.917 | `make test` (`perf_heads`, seed 15) |
-| decode, lone single-KV-head job | reported | 0.784 | `make test` (`perf_lone`, seed 29) |
-| decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.921 | `make test` (`perf_tok_stream`, seed 46) |
-| decode with per-token scales, one job over 8 KV heads | 0.90 | 0.911 | `make test` (`perf_tok_heads`, seed 47) |
-| decode with per-token scales, d = 256, FP8, 64-token pages, stream | 0.45 | 0.452 | `make test` (`perf_tok_d256`, seed 48) |
-| decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.4503 | `make test` (`perf_d256`, seed 50) |
-| decode, d = 128, BF16 cache, stream | 0.45 | 0.458 | `make test` (`perf_bf16`, seed 49) |
-| prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.860 | `make test` (`perf_prefill`, seed 39) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 1, 8 jobs of 8 nodes | 0.85 | 0.918 | `make test` (`perf_tree_g1`, seed 79) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 8, 64 jobs of 1 node | 0.85 | 0.939 | `make test` (`perf_tree_g8`, seed 80) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 1, BF16 cache | 0.45 | 0.459 | `make test` (`perf_tree_bf16`, seed 85) |
+| decode, stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys, latency 200 to 400, reordering | 0.90 keys per cycle | 0.917 | `make test` (`perf_stream`, seed 30) |
+| decode, one job over 8 KV heads | 0.90 | 0.931 | `make test` (`perf_heads`, seed 15) |
+| decode, lone single-KV-head job | reported | 0.766 | `make test` (`perf_lone`, seed 29) |
+| decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.922 | `make test` (`perf_tok_stream`, seed 46) |
+| decode with per-token scales, one job over 8 KV heads | 0.90 | 0.924 | `make test` (`perf_tok_heads`, seed 47) |
+| decode with per-token scales, d = 256, FP8, 64-token pages, stream | 0.45 | 0.457 | `make test` (`perf_tok_d256`, seed 48) |
+| decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.4523 | `make test` (`perf_d256`, seed 50) |
+| decode, d = 128, BF16 cache, stream | 0.45 | 0.455 | `make test` (`perf_bf16`, seed 49) |
+| prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.878 | `make test` (`perf_prefill`, seed 39) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 1, 8 jobs of 8 nodes | 0.85 | 0.922 | `make test` (`perf_tree_g1`, seed 79) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 8, 64 jobs of 1 node | 0.85 | 0.945 | `make test` (`perf_tree_g8`, seed 80) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 1, BF16 cache | 0.45 | 0.458 | `make test` (`perf_tree_bf16`, seed 85) |
 | tree masks, 4,096-token prefix and a 64-node tree, G = 1, FP8, d = 256 | 0.45 | 0.454 | `make test` (`perf_tree_d256`, seed 86) |
+| RoPE decode stream, d = 128, FP8, G = 8, 4,096 keys, every job rotating its keys | 0.90 | 0.922 | `make test` (`perf_rope_stream`, seed 153) |
+| RoPE prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.867 | `make test` (`perf_rope_prefill`, seed 154) |
+| RoPE decode, d = 128, BF16 cache, stream | 0.45 | 0.456 | `make test` (`perf_rope_bf16`, seed 155) |
+| RoPE decode, d = 256, FP8, stream | 0.45 | 0.4528 | `make test` (`perf_rope_d256`, seed 156) |
+| RoPE tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.918 | `make test` (`perf_rope_tree_g1`, seed 157) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
 | accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
+| accuracy of RoPE jobs: 16K keys, G = 8, both pair styles, R = d, d/2 and d/4, d = 64, 128 and 256, BF16, FP8 and INT8 (per-head and per-token scales), spreads 10 to 40, half of them ending at position 2^24 - 2, whole and split | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 4.7e-5, worst element 5.6e-5 | `make accuracy` |
+| accuracy of RoPE, the review's RP-3 case just inside the per-pair bound, and outside it | as above inside, reported outside | 5.4e-5 inside, 0.462 outside | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
-| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,327 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `shared_beat_errors`) |
-| line and branch coverage from a random initial state, and the 76 cover points | 90 % | 99.4 % lines, 98.7 % branches, 76 points hit | `make coverage` |
+| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,205 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`) |
+| line and branch coverage from a random initial state, and the 105 cover points | 90 % | 99.5 % lines, 99.3 % branches, 105 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
-| mutants | every row killed or proved, at most 2 waived | 41 rows: 31 killed, 8 proved equivalent (M24, M31, M39, M41, M42 and M45 by eqy, M05 and M25 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 86 tests of `dv/tests/soak.txt` on new seed 202, on the RTL of release 1.1 before the tree-path simplifications (release 1.0: 71 tests on seed 201; before the ports were registered: 47 tests on 5 to 40 new seeds each, 762 runs); `kvf_latency_drop` with its present stimulus on new seeds 202 to 215 | no failure | 85 passed, and `kvf_latency_drop` missed its own stimulus goal on seed 202 with its earlier stimulus; the present stimulus passed on all 14 seeds | `make soak SOAK_SEEDS=202`, `make soak SOAK_SEEDS=202-215 ONLY=kvf_latency_drop` |
+| mutants | every row killed or proved, at most 2 waived | 57 rows: 41 killed, 14 proved equivalent (M24, M31, M39, M41, M42, M45 and M55 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of this tree; the 23 RoPE tests on new seeds 301 to 310, on the RTL before its last clean-ups (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 230 RoPE runs 216 passed, and the other 14, unit-bench runs that stopped on a build error while the unit's files were being edited, passed when run again | `make soak SOAK_SEEDS=303`, `make soak SOAK_SEEDS=301-310 ONLY=rope` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -128,22 +142,24 @@ seeds land within about half a percent.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 5,943,364 cells (824,171 registers), area 928,995 µm², worst setup slack +4 ps | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,637,176 cells (926,864 registers), area 1,031,908 µm², worst setup slack 0 ps | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
-| `hh_score` flat, 3,000 ps | 788,698 cells, worst setup slack +3 ps | `make synth` |
+| `hh_score` flat, 3,000 ps | 988,417 cells, worst setup slack +108 ps | `make synth` |
+| `hh_rope` flat, 3,000 ps | 543,527 cells, worst setup slack +43 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 72 SRAM macros, 820,132 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +118.0 ps / +484.1 ps | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +72.5 ps / +12.4 ps | `make pnr` |
+| layout at 1 × 32 (whole engine, 72 SRAM macros, 1,013,445 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +1.1 ps / +416.9 ps | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +56.2 ps / +14.4 ps | `make pnr` |
 | routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
-| synthesized netlist against the RTL: the nine units, the reset synchronizer and the top's own logic, each alone | equivalent, all eleven proofs | `make pnr` (`make pnr-equiv-units`) |
+| synthesized netlist against the RTL: the ten units, the reset synchronizer and the top's own logic, each alone | eleven of the twelve proofs equivalent; the proof of `hh_rope` gave no answer within its 3,600 s budget (exit 2, 640 compare points undecided), so `make pnr` fails | `make pnr` (`make pnr-equiv-units`) |
 
 The engine is too large to synthesize flat on our machine (a flat run went
 past 15 GB and was stopped by the kernel), so the engine run keeps
 `hh_out_lane` whole and places it 1,024 times. That run does not time paths
 across the lane's borders, and `make synth` times them in the flat run of
-`hh_out_row`. The synthesis tool trades spare time for area, so its slack is
+`hh_out_row`. The flat runs of `hh_score` and `hh_rope` time the two largest
+units that the engine's run builds flat as a whole. The synthesis tool trades spare time for area, so its slack is
 always near zero and moved by up to about 60 ps between equivalent builds.
 
 The layout places and routes the whole engine at `NUM_ROWS` = 1 and
@@ -163,12 +179,14 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
 
 ## Known issues
 
-- The layout's hold margin is thin and its hold repair is heavy. BC hold is
-  met by 12.4 ps, and the runs of one design have moved by tens of
-  picoseconds between placements. WC setup is met by 118.0 ps, where the
-  release-1.0 layout met it by 2.3 ps on the path from `axk_arready` through
-  the K port's AR slice. The clock tree's skew is 156.4 ps at WC, and hold
-  takes 197,315 buffers in three repairs, a quarter of the standard cells.
+- The layout's margins are thin and its hold repair is heavy. WC setup is
+  met by 1.1 ps, on the path from the input `axm_awready` through the enable
+  of the M port's AW slice, a port path that the RoPE logic does not touch.
+  A trial layout of the same design before the last RTL changes met it by
+  5.5 ps on the like path of `axm_wready`, and the release-1.1 layout by
+  118.0 ps, so placements move this path by tens of picoseconds. BC hold is
+  met by 14.4 ps. The clock tree's skew is 125.9 ps at WC, and hold takes
+  232,558 buffers in four repairs, about a quarter of the standard cells.
   The repair after clock tree synthesis stops at its buffer limit, and the
   later repairs finish the work (`syn/pnr/README.rst`).
 - The K and V ports keep a port-mode gate in front of their registers
@@ -176,25 +194,34 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   RREADY is held high in the quiet interval, one or two gates after the mode
   registers. Moving the gate behind the port registers would delay RREADY of
   the quiet interval by a cycle after reset.
-- The throughput margins are thin. `perf_d256` lands at 0.4503 against its
-  floor of 0.45, `perf_tok_d256` at 0.452, `perf_tree_d256` at 0.454 and
-  `perf_tree_bf16` at 0.459. The one-key-per-cycle streams sit between
-  91.1 % and 92.1 % of one key per cycle against floors of 90 %, and seeds
-  differ by about half a percent. Registering the K and V R channels cost
-  about 0.3 % on the d = 256 streams. In the stream runs the port moves one
-  beat per cycle, and the memory model, which serves due bursts in random
-  order, delays some bursts past 500 cycles. About 1.7 % more is lost at each
-  pass end, where the gate waits for the output array to be released.
+- The throughput margins are thin. `perf_d256` lands at 0.4523 against its
+  floor of 0.45, `perf_rope_d256` at 0.4528, `perf_tree_d256` at 0.454,
+  `perf_bf16` at 0.455, `perf_rope_bf16` at 0.456, `perf_tok_d256` at 0.457
+  and `perf_tree_bf16` at 0.458. The one-key-per-cycle streams sit between
+  91.7 % and 92.4 % of one key per cycle against floors of 90 %, the RoPE
+  prefill at 0.867 against 0.85, and seeds differ by about half a percent.
+  In the stream runs the port moves one beat per cycle, and the memory model,
+  which serves due bursts in random order, delays some bursts past 500
+  cycles; inside each d = 256 pass the gate waits several hundred cycles for
+  K data. At each pass end the gate waits for the output array to be
+  released, which takes 139 cycles at d = 256. The merge unit's read-out no
+  longer waits for the writer's buffer reads there (it took 193 cycles with
+  RoPE before), and that change raised most figures of the table; `perf_stream`,
+  `perf_lone`, `perf_bf16` and `perf_tree_bf16` came out up to 0.018 lower at
+  their seeds, which runs of the old and new RTL side by side traced to the
+  memory model's latency draws, not to the pass switch.
 - A lone single-KV-head decode lands at 0.78 keys per cycle and is reported,
   not held to the 0.90 floor. Its tail holds two write-response latencies
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps by 4 ps and the
-  flat `hh_score` run by 3 ps, where equivalent builds moved by up to 60 ps.
-  At the default effort the engine missed by 12 ps on a path in the merge
-  unit's multiply-add that the tree-mask work did not change, so the engine
-  is now synthesized at a higher effort (`tools/README.rst`).
+- Synthesis margins are thin. The engine run meets 3,000 ps with 0 ps to
+  spare, on a path in the output lane's multiply-add that the RoPE work did
+  not change, and a run of the engine before the last RoPE clean-ups met it
+  by 1 ps. Equivalent builds have moved by up to 60 ps. At the default effort
+  the engine missed by 12 ps on a path in the merge unit's multiply-add after
+  the tree-mask work, so the engine is synthesized at a higher effort
+  (`tools/README.rst`).
   In `hh_wgt` the loop path from the substream select through the first
   stage of the shared adder meets by 12 ps and missed by 64 ps with an
   equivalent rewrite of that adder.
@@ -227,10 +254,12 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   burst's slots only after the gate has reached them, so a fast K beat cannot
   overtake the gate. Its goal is a total over four latency drops (at least 24
   K and 24 V returns), not a minimum per drop.
-- In the gate-level runs, 2,901 register bits that synthesis turned into
-  constants start known rather than at X.
+- In the gate-level runs, 8,030 register bits that synthesis turned into
+  constants start known rather than at X (2,901 before the RoPE work).
 - CI's time on a machine with two cores is estimated from its CPU time, not
-  measured (CI below).
+  measured, at about 66 minutes, above the half hour that CI aims at (CI
+  below). The whole run took 132 minutes of CPU time on a machine shared
+  with a layout proof, against 88 for release 1.1 on a quiet one.
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
   `rtl/common`). A generator that comes to read a file elsewhere needs its
@@ -273,21 +302,72 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   read failed. The tie between `SCORE_TREE_LAT` and the stages of
   `hh_score_tree` is checked by an assertion in simulation, not at build time.
 
+- `make pnr` fails on the proof that the layout's synthesized netlist of
+  `hh_rope` equals its RTL. At 1 × 32 the proof ran out of its budget of
+  3,600 s (exit 2, no answer) with 640 compare points undecided, while CI
+  shared the machine for its first half. Every other proof of the layout,
+  the route proof included, is equivalent. No gate-level run rotates keys.
+  A run of that proof alone with a
+  budget of 6,000 s was started on a quieter machine and had not ended when
+  this tree was written (`make pnr-equiv-unit PNR_UNIT=u_rope`).
+- Rotated keys are held to the accuracy target only inside the arithmetic
+  note's per-pair bound (abs(q_j) times the larger abs element of k_j's pair
+  times sc at most 2^4). The case of the design review's RP-3, a BF16 key
+  pair of 1.0 and 2^-20 against a query pair of 2^-20 and 2^20, lies outside
+  it and errs by 0.462 of max abs(V) (`make accuracy`). The case just inside
+  the bound errs by 5.4e-5.
+- The proof of the key phase covers one lane and one frequency word of
+  `hh_rope_phase` and `hh_rope_wr` at 10-bit phases. The depth table of tree
+  passes (`hh_rope_map`), the tree offset and the wiring of beats to lanes
+  are checked in simulation only, by the phase assertion of `hh_rope_chk` on
+  every lane. The phase is exact only while the keys of a pass arrive at
+  consecutive positions from the pass's first key, which holds today and is
+  asserted in simulation (`a_key_order`), not proved.
+- Every key passes through the lanes of `hh_rope`, so tests without rotation
+  already reach every line and branch of the unit. Its line and branch
+  figures therefore say little about rotation, and the RoPE cover points of
+  `hh_cover_chk` carry that part.
+- Frequency read faults are placed by address, so a faulted record fails
+  every pass of its job. No test faults only a later pass of a multi-pass
+  RoPE job.
+- The interface does not say what a job returns when its frequency record
+  overlaps its own output region (the same holds for queries).
+- The read-out of `hh_out` now wins the merge unit's row-buffer banks over the
+  writer, which shortened the pass switch of `perf_rope_d256` from 193 to 139
+  cycles. During a read-out the writer gets only the banks that the intake
+  leaves free, so a job's last write beat can land about ten cycles later.
+- Four proofs of mutants rest on a rule about what reads a register that the
+  mutant sets in reset (M48, M50, M58, M64), which the design keeps but no
+  proof states. M50 is proved at 12-bit phases and 6-bit positions, and M58's
+  proof covers the phase level, with the step to the whole of `hh_rope`
+  taken from the unit's structure. Under load one eqy proof (M41) once ran
+  past its 600 s time-out before it passed.
+- `rope_alternate` prints a `recovery_cycles` figure that spans the job after
+  a rejected descriptor. It is not a recovery time and the test does not
+  bound it.
+- `dv/model/test_regs_header.py` compares the header's registers, fields,
+  error codes and descriptor layout with the interface, but not the
+  frequency-record constants (`HH_ROPE_ALIGN`, `HH_ROPE_REC_BYTES`,
+  `HH_ROPE_STEP_MASK`, `HH_ROPE_REC_ADDR`).
+
 ## Release
 
-This is release 1.1. It adds tree masks for speculative decoding, the first
-item of the later work, to every feature of release 1.0, and the tree path of
-`hh_seq`, `hh_deq` and `hh_score` has since been simplified with its
-behaviour at the pins unchanged. Synthesis of the shipped 8 × 128 engine
-meets 3.0 ns (`make synth`), the synthesized netlist leaves reset with its
-control outputs known and runs a decode job bit-exactly (`make gate`), and
-the layout at 1 × 32 routes every net with no router violation, meets setup
-and hold at WC and BC, and is proved equal to its RTL (`make pnr`). All three
-were run on the RTL of this tree. The results are those of the tables above.
-No known issue is data corruption, a hang or a missing feature. Of the later
-work, rotary position embedding is being built and is not in this release,
-and block-scaled FP4 caches, soft-capping and ALiBi, and the backward pass are
-not built.
+This tree adds rotary position embedding applied to keys as they load, the
+second item of the later work, to every feature of release 1.1 (tree masks
+for speculative decoding) and release 1.0. It is not yet named release 1.2,
+because one check of the release does not pass: the proof that the layout's
+synthesized netlist of `hh_rope` equals its RTL gave no answer within its
+budget (Known issues). Every other check passes on the RTL of this tree.
+Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
+synthesized netlist leaves reset with its control outputs known and runs a
+decode job bit-exactly (`make gate`), and the layout at 1 × 32 routes every
+net with no router violation and meets setup and hold at WC and BC (`make
+pnr`). The routed netlist is proved equal to the synthesized netlist, and
+that netlist to the RTL for every unit but `hh_rope`. The VERSION register
+already reads 1.2 (0x00010002), because the RTL was frozen for synthesis and
+layout before that proof ended. No known issue is data corruption, a hang or
+a missing feature. Of the later work, block-scaled FP4 caches, soft-capping
+and ALiBi, and the backward pass are not built.
 
 ## CI
 
@@ -305,24 +385,27 @@ and the runs whose cases are written by the model share those cases through a
 store keyed on the generator's inputs, so coverage and the mutants copy the
 cases that `make test` wrote. The longest runs start first.
 
-In a clean clone with an empty HOME on the otherwise quiet eight-core machine
-of our development, `.ci/run` passed on this tree before its last document
-change in 18.2 minutes of wall time (the installs were already in the package
-cache) and 88 minutes of CPU time.
+In a clean clone with an empty HOME on the eight-core machine of our
+development, `.ci/run` passed on this tree before its last document changes
+in 32.0 minutes of wall time (the installs were already in the package
+cache) and 132 minutes of CPU time. The machine was not quiet: a proof of
+the layout's equivalence ran on four threads beside it for the whole run.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.3 minutes | 1.4 minutes |
-| `make test` (108 runs) | 5.1 minutes | 39.4 minutes |
-| `make accuracy` | 1.8 minutes | 8.4 minutes |
-| `make coverage` (Verilator build and 37 runs) | 4.7 minutes | 21.8 minutes |
-| `make formal` | 1.1 minutes | 3.2 minutes |
-| `make mutants` | 4.0 minutes | 13.8 minutes |
+| `make lint`, `make elab`, `make test-model` | 1.8 minutes | 1.8 minutes |
+| `make test` (136 runs) | 10.8 minutes | 64.2 minutes |
+| `make accuracy` | 2.7 minutes | 10.4 minutes |
+| `make coverage` (Verilator build and 43 runs) | 6.9 minutes | 26.7 minutes |
+| `make formal` | 4.6 minutes | 9.4 minutes |
+| `make mutants` | 4.9 minutes | 18.7 minutes |
 
-The release before took 34.5 minutes and 175 minutes of CPU time on the same
-kind of machine, most of it in building the simulator once per run. A machine
-with two cores should take about 45 minutes, half the CPU time, well inside
-CI's limit of 120 minutes, but that was not measured. The coverage build
+Release 1.1 took 18.2 minutes and 88 minutes of CPU time on the quiet
+machine. The RoPE work added 28 test runs, six coverage runs, 16 mutant rows
+and three proofs, and the phase check of every lane costs about a fifth more
+CPU time on the RoPE tests. A machine with two cores should take about 66
+minutes, half the CPU time, inside CI's limit of 120 minutes but above the
+half hour that CI aims at, and that was not measured. The coverage build
 compiles its evaluation code at -O1, because its runs took seven times as
 long at -O0, and at -O2 the compile of one of its files took seven times as
 long as at -O1.
