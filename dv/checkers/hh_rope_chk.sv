@@ -43,28 +43,22 @@ module hh_rope_chk #(
   localparam int LANES = DOT_WIDTH / 2;
   localparam int KEY_RING = 128;  // keys between a key's entry and its lanes' steps
 
-  wire  in_start = deq_k_valid && (deq_k_kind == KIND_START_C);
-  wire  in_end = deq_k_valid && (deq_k_kind == KIND_END_C);
-  wire  in_data = deq_k_valid && (deq_k_kind == KIND_DATA_C);
-  wire  short_out = deq_k_valid && !path_take;
-
-  // A run from random values may clock the unit before its first reset, so the
-  // checks start once a reset has been seen.
-  logic reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  wire in_start = deq_k_valid && (deq_k_kind == KIND_START_C);
+  wire in_end = deq_k_valid && (deq_k_kind == KIND_END_C);
+  wire in_data = deq_k_valid && (deq_k_kind == KIND_DATA_C);
+  wire short_out = deq_k_valid && !path_take;
 
   // ONE ITEM PER CYCLE
   a_one_out :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(path_long && short_out))
+  assert property (@(posedge clk) disable iff (!rst_n) !(path_long && short_out))
   else $error("a long-path and a short-path item leave hh_rope in one cycle");
 
   a_out_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rope_k_valid == (path_long || short_out));
+  assert property (@(posedge clk) disable iff (!rst_n) rope_k_valid == (path_long || short_out));
 
   // The gate sends nothing after the END of a RoPE pass until that pass has left.
   a_gate_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (in_end && path_take) |=> !deq_k_valid [* ROPE_LAT]);
 
   // ITEM ORDER
@@ -78,7 +72,7 @@ module hh_rope_chk #(
   end
 
   a_item_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       deq_k_valid |-> pass_open == (deq_k_kind == KIND_DATA_C || deq_k_kind == KIND_END_C))
   else $error("item of kind %0d where a pass is %s", deq_k_kind, pass_open ? "open" : "closed");
 
@@ -94,7 +88,7 @@ module hh_rope_chk #(
     for (int t = 1; t < ROPE_LAT; t++) long_hist[t] <= long_hist[t-1];
   end
   a_long_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (live > ROPE_LAT) |-> (path_long == long_hist[ROPE_LAT-1][4]) &&
       (!path_long || {rope_k_kind, rope_k_tag} == long_hist[ROPE_LAT-1][3:0]));
 
@@ -140,47 +134,43 @@ module hh_rope_chk #(
   end
 
   a_bank_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_start |-> path_next == starts_odd);
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> path_next == starts_odd);
 
   a_bank_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_start |=> path_bank == !starts_odd);
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |=> path_bank == !starts_odd);
 
   a_cfg_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       deq_rope_cfg_we |-> deq_rope_cfg_bank == cfg_odd)
   else $error("pass settings written out of pass order");
 
   a_cfg_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_start |-> written[path_next])
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> written[path_next])
   else $error("START of a pass whose settings were not written");
 
   // Each rule is its own assertion, because the simulator of the coverage runs
   // does not apply disable iff to every operand of a property and.
   a_freq_after_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      deq_rope_f_we |-> written[deq_rope_f_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_f_we |-> written[deq_rope_f_bank]);
 
   a_map_after_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       deq_rope_map_we |-> written[deq_rope_map_bank]);
 
   a_cfg_idle_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      deq_rope_cfg_we |-> !busy[deq_rope_cfg_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_cfg_we |-> !busy[deq_rope_cfg_bank])
   else $error("settings written while their bank's pass is in hh_rope");
 
   a_freq_idle_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      deq_rope_f_we |-> !busy[deq_rope_f_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_f_we |-> !busy[deq_rope_f_bank])
   else $error("frequencies written while their bank's pass is in hh_rope");
 
   a_map_idle_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      deq_rope_map_we |-> !busy[deq_rope_map_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_map_we |-> !busy[deq_rope_map_bank])
   else $error("depths written while their bank's pass is in hh_rope");
 
   a_write_lands :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_start |-> since_write[path_next] >= 3)
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> since_write[path_next] >= 3)
   else $error("START before its bank writes have landed");
 
   // SETTINGS SEEN BY THE CHECKER
@@ -214,7 +204,7 @@ module hh_rope_chk #(
   end
 
   a_path_choice :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       in_start |-> path_take == (cfg_mode_c[path_next] != 2'd0))
   else $error("START takes the wrong path");
 
@@ -264,12 +254,12 @@ module hh_rope_chk #(
   end
 
   a_key_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (in_data && path_take && !deq_k_chunk) |-> deq_k_pos == next_pos)
   else $error("key at %0d where the pass expects %0d", deq_k_pos, next_pos);
 
   a_chunk_pair :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (in_data && path_take) |-> (deq_k_chunk == chunk_due) && (pass_wide || !deq_k_chunk));
 
   // PHASES
@@ -376,11 +366,11 @@ module hh_rope_chk #(
   endfunction
 
   a_step_key :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) step_bad == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) step_bad == 0)
   else $error("lane %0d stepped for a key that had not entered", first_lane($sampled(step_bad)));
 
   a_freq_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) freq_bad == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) freq_bad == 0)
   else
     $error(
         "lane %0d stepped a pair whose frequency was not loaded", first_lane($sampled(freq_bad))
@@ -388,11 +378,11 @@ module hh_rope_chk #(
 
   // A message shows the registers of the latest failure, which stay until the next one.
   a_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phase_bad == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) phase_bad == 0)
   else $error("lane %0d: phase %h, expected %h", bad_lane, bad_phase, bad_want);
 
   a_step_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count_bad == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) count_bad == 0)
   else $error("lane %0d stepped other than once per key below R / 2", count_lane);
 
 endmodule
