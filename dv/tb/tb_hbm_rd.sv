@@ -46,6 +46,7 @@ module tb_hbm_rd #(
   longint current_serial = -1;  // burst of the beat on the bus
   bit started = 1'b0;
   int last_id = -1;  // ID of the last beat taken
+  longint ar_since = -1;  // cycle ARVALID rose for the address on the bus
   int unsigned live_edges = 0;  // rising edges with the engine's reset released
 
   initial begin
@@ -57,8 +58,8 @@ module tb_hbm_rd #(
     rlast = 1'b0;
   end
 
-  function automatic bit beat_ok(longint unsigned addr);
-    return lookup_resp(addr, BEAT_BYTES, 1'b0) == 2'b00;
+  function automatic bit beat_ok(longint unsigned addr, longint unsigned serial);
+    return lookup_resp(addr, BEAT_BYTES, 1'b0, PORT, serial) == 2'b00;
   endfunction
 
   function automatic int find_serial(longint serial);
@@ -107,10 +108,15 @@ module tb_hbm_rd #(
           burst = pending[index];
           beat_addr = burst.addr + longint'(burst.beat) * BEAT_BYTES;
           if (rresp != 2'b00 && burst.len > 0) begin
-            if (burst.beat == 0 && beat_ok(beat_addr + BEAT_BYTES)) first_beat_errors[PORT]++;
-            if (burst.beat == burst.len && beat_ok(beat_addr - BEAT_BYTES)) begin
+            if (burst.beat == 0 && beat_ok(beat_addr + BEAT_BYTES, burst.serial)) begin
+              first_beat_errors[PORT]++;
+            end
+            if (burst.beat == burst.len && beat_ok(beat_addr - BEAT_BYTES, burst.serial)) begin
               last_beat_errors[PORT]++;
             end
+          end
+          if (rresp != 2'b00 && burst.epoch == reset_epoch) begin
+            note_read_error(PORT, beat_addr, BEAT_BYTES);
           end
           if (last_id >= 0 && int'(rid) != last_id) id_switches[PORT]++;
           last_id = int'(rid);
@@ -139,6 +145,8 @@ module tb_hbm_rd #(
       live_edges = eng_rst_n ? live_edges + 1 : 0;
 
       // AR HANDSHAKE
+      if (!arvalid) ar_since = -1;
+      else if (ar_since < 0) ar_since = longint'(cycle);
       if (arvalid && arready) begin
         burst.addr = longint'(araddr);
         burst.id   = int'(arid);
@@ -151,6 +159,9 @@ module tb_hbm_rd #(
         burst.serial = next_serial++;
         burst.epoch  = reset_epoch;
         pending.push_back(burst);
+        count_read_burst(PORT, burst.serial, burst.addr, longint'(burst.len + 1) * BEAT_BYTES);
+        check_late_read(PORT, burst.addr, burst.len + 1, BEAT_BYTES, ar_since);
+        ar_since = -1;
         if (PORT == PORT_K || PORT == PORT_V) begin
           for (int i = 0; i <= burst.len; i++) begin
             beat_addr = burst.addr + longint'(i) * BEAT_BYTES;
@@ -227,7 +238,7 @@ module tb_hbm_rd #(
           for (int w = 0; w < WORDS; w++) begin
             data[w*MEM_BEAT_W+:MEM_BEAT_W] = mem_read(beat_addr + longint'(w) * MEM_BEAT_BYTES);
           end
-          resp = lookup_resp(beat_addr, BEAT_BYTES, 1'b0);
+          resp = lookup_resp(beat_addr, BEAT_BYTES, 1'b0, PORT, burst.serial);
           if (resp != 2'b00) data = '0;
           rvalid <= 1'b1;
           rid <= ID_W'(burst.id);

@@ -123,7 +123,9 @@ module tb_host (
     $display("RESULT k_rready_low=%0d", k_rready_low);
     $display("RESULT v_rready_low=%0d", v_rready_low);
     $display("RESULT stale_responses=%0d", stale_responses);
-    $display("RESULT recovery_cycles=%0d", recovery_cycles);
+    if ($test$plusargs("max_recovery=")) $display("RESULT recovery_cycles=%0d", recovery_cycles);
+    $display("RESULT abort_jobs=%0d", abort_jobs);
+    $display("RESULT abort_read_lag=%0d", abort_read_lag);
     if (hold_cycles != 0) $display("RESULT held_stale=%0d", held_stale);
     if (overlap_reads) begin
       $display("RESULT overlap_same_cycle=%0d", overlap_same);
@@ -541,13 +543,14 @@ module tb_host (
       end else if (word == "err") begin
         string kind;
         string dir;
-        if ($sscanf(lines[i], "%s %h %h %s %s", word, low, high, kind, dir) != 5) begin
+        int fields;
+        number = 0;
+        fields = $sscanf(lines[i], "%s %h %h %s %s %d", word, low, high, kind, dir, number);
+        if (fields < 5 || (fields == 6 && (number == 0 || dir != "R"))) begin
           fail({"bad line: ", lines[i]});
         end
-        err_lo.push_back(low);
-        err_hi.push_back(high);
-        err_resp.push_back(kind == "DECERR" ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
-        err_is_write.push_back(dir == "W");
+        add_error_range(low, high, kind == "DECERR" ? AXI_RESP_DECERR : AXI_RESP_SLVERR, dir == "W",
+                        fields == 6 ? number : 0);
         if (!(kind inside {"SLVERR", "DECERR"}) || !(dir inside {"R", "W"})) begin
           fail({"bad line: ", lines[i]});
         end
@@ -654,22 +657,52 @@ module tb_host (
     reg_write(REG_CRING_CONS, 32'(cmpl_index));
   endtask
 
+  // A line with a group and an alternative number holds one allowed outcome of reads
+  // that meet writes in a free order. Each group must match every line of one of its
+  // alternatives.
   task automatic check_memory();
     string lines[$];
+    string words[$];
     longint unsigned addr;
     logic [255:0] expected;
     logic [255:0] actual;
     logic [31:0] mask;
+    int unsigned group;
+    int unsigned choice;
+    int unsigned key;
+    int unsigned choices[int unsigned];  // alternatives of each group
+    int unsigned beats[int unsigned];  // lines of each group and alternative
+    int unsigned misses[int unsigned];  // of those, lines that do not match
+    string first_miss[int unsigned];
+    int fields;
+    int parsed;
+    int matched;
     int wrong = 0;
     string first;
+    string reasons;
 
     read_lines({case_dir, "/expect_mem.hex"}, lines);
     foreach (lines[i]) begin
-      if ($sscanf(lines[i], "%h %h %h", addr, expected, mask) != 3) begin
+      fields = split(lines[i], words);
+      parsed = $sscanf(lines[i], "%h %h %h %d %d", addr, expected, mask, group, choice);
+      if (!(fields inside {3, 5}) || parsed != fields ||
+          (fields == 5 && (group > 16'hFFFF || choice > 16'hFFFF))) begin
         fail({"bad expect_mem.hex line: ", lines[i]});
       end
       actual = mem_read(addr);
-      if (((actual ^ expected) & byte_mask(mask)) !== '0) begin
+      if (fields == 5) begin
+        key = group << 16 | choice;
+        if (!choices.exists(group) || choices[group] <= choice) choices[group] = choice + 1;
+        beats[key] = beats.exists(key) ? beats[key] + 1 : 1;
+        if (((actual ^ expected) & byte_mask(mask)) !== '0) begin
+          if (!misses.exists(key)) begin
+            misses[key] = 0;
+            first_miss[key] = $sformatf("memory at %h: expected %h actual %h mask %h", addr,
+                                        expected, actual, mask);
+          end
+          misses[key]++;
+        end
+      end else if (((actual ^ expected) & byte_mask(mask)) !== '0) begin
         if (wrong == 0) begin
           first = $sformatf("memory at %h: expected %h actual %h mask %h", addr, expected, actual,
                             mask);
@@ -678,6 +711,32 @@ module tb_host (
       end
     end
     if (wrong > 0) fail($sformatf("%s (%0d beats wrong)", first, wrong));
+
+    // alternatives
+    foreach (choices[g]) begin
+      matched = -1;
+      reasons = "";
+      if (choices[g] < 2) fail($sformatf("memory group %0d has one alternative", g));
+      for (int unsigned c = 0; c < choices[g]; c++) begin
+        key = g << 16 | c;
+        if (!beats.exists(key) || beats[key] != beats[g<<16]) begin
+          fail($sformatf("memory group %0d: alternatives 0 and %0d list different beats", g, c));
+        end
+        if (!misses.exists(key)) begin
+          if (matched < 0) matched = c;
+        end else begin
+          reasons = {
+            reasons,
+            $sformatf("; alternative %0d: %s (%0d beats wrong)", c, first_miss[key], misses[key])
+          };
+        end
+      end
+      if (matched < 0) begin
+        fail($sformatf(
+             "memory group %0d matches none of its %0d alternatives%s", g, choices[g], reasons));
+      end
+      $display("RESULT outcome_%0d=%0d", g, matched);
+    end
   endtask
 
   task automatic finish_case();
@@ -710,6 +769,17 @@ module tb_host (
            "%0d cycles from an entry with its error bit to the next, limit %0d",
            recovery_cycles,
            number
+           ));
+    end
+    if ($value$plusargs("expect_abort_jobs=%d", number) && abort_jobs != number) begin
+      fail($sformatf("%0d jobs charged with a read error, %0d expected", abort_jobs, number));
+    end
+    if (unmet_error_ranges() != 0) begin
+      fail($sformatf(
+           "%0d counted error ranges read fewer times than their count", unmet_error_ranges()));
+    end
+    if (late_reads != 0) begin
+      fail($sformatf("%0d bursts issued for a job past the margin after its read error", late_reads
            ));
     end
     if (double_reads != 0) begin

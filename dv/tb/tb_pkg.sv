@@ -55,17 +55,60 @@ package tb_pkg;
   int unsigned reset_cycles = 8;
 
   // ERROR RANGES
+  // A read range with a count N answers only the Nth read burst that touches it, over all
+  // ports, and every other burst OKAY. Count 0 answers every burst that touches it.
   longint unsigned err_lo[$];
   longint unsigned err_hi[$];
   logic [1:0] err_resp[$];
   bit err_is_write[$];
+  int unsigned err_nth[$];
+  int unsigned err_bursts[$];  // read bursts so far that touch the range
+  int err_port[$];  // port and serial of the Nth burst, -1 before it
+  longint err_serial[$];
 
-  // Response for a burst of the given byte span, OKAY when no range touches it.
-  function automatic logic [1:0] lookup_resp(longint unsigned addr, longint unsigned bytes,
-                                             bit is_write);
+  function automatic void add_error_range(longint unsigned low, longint unsigned high,
+                                          logic [1:0] resp, bit is_write, int unsigned nth);
+    err_lo.push_back(low);
+    err_hi.push_back(high);
+    err_resp.push_back(resp);
+    err_is_write.push_back(is_write);
+    err_nth.push_back(nth);
+    err_bursts.push_back(0);
+    err_port.push_back(-1);
+    err_serial.push_back(-1);
+  endfunction
+
+  // Counts a read burst against the counted ranges it touches, at its AR handshake.
+  function automatic void count_read_burst(int port, longint serial, longint unsigned addr,
+                                           longint unsigned bytes);
     longint unsigned last = addr + bytes - 1;
     for (int i = 0; i < err_lo.size(); i++) begin
-      if (err_is_write[i] == is_write && addr <= err_hi[i] && last >= err_lo[i]) begin
+      if (err_nth[i] == 0 || err_is_write[i] || addr > err_hi[i] || last < err_lo[i]) continue;
+      err_bursts[i]++;
+      if (err_bursts[i] == err_nth[i]) begin
+        err_port[i]   = port;
+        err_serial[i] = serial;
+        $display("hbm: read burst %0d at %h touching %h to %h gets the error in cycle %0d",
+                 err_bursts[i], addr, err_lo[i], err_hi[i], cycle);
+      end
+    end
+  endfunction
+
+  // Counted ranges whose Nth burst never came, so that their error was never given.
+  function automatic int unsigned unmet_error_ranges();
+    int unsigned count = 0;
+    foreach (err_nth[i]) if (err_nth[i] != 0 && err_bursts[i] < err_nth[i]) count++;
+    return count;
+  endfunction
+
+  // Response for a burst of the given byte span, OKAY when no range touches it. A read
+  // names its port and burst serial, for the counted ranges.
+  function automatic logic [1:0] lookup_resp(longint unsigned addr, longint unsigned bytes,
+                                             bit is_write, int port = -1, longint serial = -1);
+    longint unsigned last = addr + bytes - 1;
+    for (int i = 0; i < err_lo.size(); i++) begin
+      if (err_is_write[i] == is_write && addr <= err_hi[i] && last >= err_lo[i] &&
+          (err_nth[i] == 0 || (err_port[i] == port && err_serial[i] == serial))) begin
         return err_resp[i];
       end
     end
@@ -193,6 +236,9 @@ package tb_pkg;
     longint unsigned slice_bytes;
     longint unsigned spans[longint unsigned][$];  // slice base to one beat span per entry
     int unsigned reads[longint unsigned];  // beat address to reads charged to the job
+    longint unsigned m_first[$];  // byte ranges the job reads on the M port
+    longint unsigned m_last[$];
+    longint fault_cycle = -1;  // cycle its first read error was taken
 
     // The queue is copied out and back, because Verilator cannot push onto a queue inside
     // an associative array that is a class member.
@@ -361,6 +407,25 @@ package tb_pkg;
     token_bytes = (64'd64 << d.head_dim) * (d.dtype == 0 ? 2 : 1);
     job.slice_bytes = d.page_size * token_bytes;
 
+    // M reads of the job, without the per-token scales
+    job.m_first.push_back(d.bt_addr);
+    job.m_last.push_back(d.bt_addr + 4 * ((d.length + d.page_size - 1) / d.page_size) - 1);
+    job.m_first.push_back(d.q_addr);
+    job.m_last.push_back(
+        d.q_addr + d.kv_heads * d.tokens * d.group * 2 * (64'd64 << d.head_dim) - 1);
+    if (d.scale_mode == 1) begin
+      job.m_first.push_back(d.aux_addr);
+      job.m_last.push_back(d.aux_addr + 8 * (d.kv_first + d.kv_heads) - 1);
+    end
+    if (d.tree) begin
+      job.m_first.push_back(longint'(mask_base) + 512 * d.tree_index);
+      job.m_last.push_back(longint'(mask_base) + 512 * d.tree_index + 511);
+    end
+    if (d.rope_mode != 0) begin
+      job.m_first.push_back(longint'(rope_base) + 1024 * d.rope_index);
+      job.m_last.push_back(longint'(rope_base) + 1024 * d.rope_index + 1023);
+    end
+
     // key range of the passes
     if (d.tree) begin
       last  = d.length - 1;
@@ -469,6 +534,84 @@ package tb_pkg;
       return outside;
     end
     return "read with no job in flight needing its page";
+  endfunction
+
+  // READS AFTER A READ ERROR
+  // A read error ends its job, and no further read may be issued for it. An error beat is
+  // charged to the one live job that reads its address, and from then on a burst of that
+  // job alone fails the run when its ARVALID rose more than ABORT_SLACK cycles after the
+  // error beat was taken, which leaves the engine's input and output registers and its
+  // abort path a margin. Addresses that two live jobs read, per-token scales and merge jobs
+  // are not charged.
+  localparam int ABORT_SLACK = 32;
+  longint unsigned abort_jobs = 0;  // jobs charged with a read error
+  longint unsigned abort_read_lag = 0;  // longest from an error to a later read of its job
+  longint unsigned late_reads = 0;  // bursts past the margin
+
+  function automatic bit job_reads(job_pages job, int port, longint unsigned addr,
+                                   longint unsigned bytes);
+    longint unsigned last = addr + bytes - 1;
+    longint unsigned pool = (port == 1) ? vpool_base : kpool_base;
+    longint unsigned tag = (port == 1) ? V_KEY : 0;
+    longint unsigned offset;
+    longint unsigned slice;
+    longint unsigned beat;
+    longint unsigned spans[$];
+    if (port == 2) begin
+      foreach (job.m_first[i]) if (addr <= job.m_last[i] && last >= job.m_first[i]) return 1'b1;
+      return 1'b0;
+    end
+    if (job.slice_bytes == 0 || page_stride == 0 || addr < pool) return 1'b0;
+    offset = addr - pool;
+    slice = pool + offset / page_stride * page_stride +
+        offset % page_stride / job.slice_bytes * job.slice_bytes;
+    if (!job.spans.exists(tag | slice)) return 1'b0;
+    spans = job.spans[tag|slice];
+    beat  = (addr - slice) / KV_READ_BEAT;
+    foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Position in live_jobs of the one job that reads the span, or -1.
+  function automatic int sole_reader(int port, longint unsigned addr, longint unsigned bytes);
+    int found = -1;
+    foreach (live_jobs[i]) begin
+      if (!job_reads(live_jobs[i], port, addr, bytes)) continue;
+      if (found >= 0) return -1;
+      found = i;
+    end
+    return found;
+  endfunction
+
+  function automatic void note_read_error(int port, longint unsigned addr, longint unsigned bytes);
+    int owner = sole_reader(port, addr, bytes);
+    if (owner < 0 || live_jobs[owner].fault_cycle >= 0) return;
+    live_jobs[owner].fault_cycle = longint'(cycle);
+    abort_jobs++;
+  endfunction
+
+  function automatic void check_late_read(int port, longint unsigned addr, int unsigned beats,
+                                          longint unsigned beat_bytes, longint unsigned since);
+    int owner;
+    longint unsigned lag;
+    bit any = 1'b0;
+    foreach (live_jobs[i]) if (live_jobs[i].fault_cycle >= 0) any = 1'b1;
+    if (!any) return;
+    for (int unsigned b = 0; b < beats; b++) begin
+      owner = sole_reader(port, addr + b * beat_bytes, beat_bytes);
+      if (owner < 0 || live_jobs[owner].fault_cycle < 0) continue;
+      if (since <= longint'(live_jobs[owner].fault_cycle)) continue;
+      lag = since - live_jobs[owner].fault_cycle;
+      if (lag > abort_read_lag) abort_read_lag = lag;
+      if (lag > ABORT_SLACK) begin
+        if (late_reads == 0) begin
+          $error("%s read at %h for job %0d presented %0d cycles after its read error",
+                 port == 0 ? "K" : port == 1 ? "V" : "M", addr, live_jobs[owner].index, lag);
+        end
+        late_reads++;
+      end
+      return;
+    end
   endfunction
 
 endpackage
