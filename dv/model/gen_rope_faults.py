@@ -1,3 +1,4 @@
+import hh_model as model
 from gen_case import BF16, FP8, INT8
 from gen_rope import (DECODE, FULL, HALF, HALF_WIDTH, INTERLEAVED, MERGE, PARTITION, PREFILL,
                       QUARTER, RECORD_BYTES, TOKEN, RopeCase, mixed_freqs)
@@ -326,6 +327,59 @@ def scenario_rope_tree_read_errors(seed):
     return case
 
 
+def passes_with_keys(desc):
+    return sum(not job_pass.empty for job_pass in model.job_passes(desc))
+
+
+def scenario_rope_late_errors(seed):
+    """Frequency reads that fail only on a later pass of a job of several passes, SLVERR
+    and DECERR. The Nth burst that touches the faulted word gets the error and the passes
+    before it read the record cleanly. Every record is read by its own job alone, so that
+    the count is that job's, and each faulted job is followed by a short clean RoPE job."""
+    case = RopeCase(seed)
+    faulted = []
+
+    def good():
+        seq = case.add_sequence(48, 16, FP8, 128, heads=1)
+        case.submit(case.rope_job(seq, HALF, HALF_WIDTH, group=4))
+
+    def submit(desc, nth, response, word=0):
+        if not 2 <= nth <= passes_with_keys(desc):
+            raise AssertionError(f"burst {nth} of {passes_with_keys(desc)} passes")
+        case.submit(desc)
+        addr = record_addr(case, desc, word)
+        case.fault(addr, addr + WORD - 1, response, nth=nth)
+        faulted.append(len(case.descs) - 1)
+        good()
+
+    good()
+
+    # decode over four KV heads, word 0 of the third pass
+    seq = case.add_sequence(300, 16, FP8, 128, heads=4)
+    submit(case.rope_job(seq, INTERLEAVED, FULL, group=8, kvheads=4), 3, "SLVERR")
+
+    # prefill over three KV heads with per-token scales, the last word of the last pass
+    small = case.add_sequence(200, 32, INT8, 64, heads=3, smode=TOKEN)
+    desc = case.rope_job(small, HALF, HALF_WIDTH, opcode=PREFILL, group=2, tokens=4,
+                         qpos=150, kvheads=3, smode=TOKEN)
+    submit(desc, 3, "DECERR", word=15)
+
+    # partition job of four partitions over two KV heads, the 32nd beat of the second pass
+    wide = case.add_sequence(256, 16, BF16, 256, heads=2)
+    desc = case.rope_job(wide, HALF, FULL, opcode=PARTITION, group=2, kvheads=2,
+                         part_pages=4, part_count=4)
+    submit(desc, 2, "DECERR", word=127)
+
+    # decode over two KV heads, a middle word of the second pass
+    submit(case.rope_job(seq, INTERLEAVED, HALF_WIDTH, group=4, kvheads=2), 2, "SLVERR",
+           word=20)
+
+    case.run()
+    expect_code(case, P["ERR_ROPE_READ"], faulted)
+    expect_code(case, 0, [i for i in range(len(case.descs)) if i not in faulted])
+    return case
+
+
 # RESET
 
 
@@ -358,5 +412,6 @@ SCENARIOS = {
     "rope_parse_edges": (scenario_rope_parse_edges, 148),
     "rope_read_errors": (scenario_rope_read_errors, 149),
     "rope_tree_read_errors": (scenario_rope_tree_read_errors, 159),
+    "rope_late_errors": (scenario_rope_late_errors, 162),
     "rope_reset": (scenario_rope_reset, 151),
 }

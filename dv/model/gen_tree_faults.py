@@ -269,6 +269,55 @@ def scenario_tree_read_errors(seed):
     return case
 
 
+def scenario_tree_late_errors(seed):
+    """Bitmap reads that fail only on a later pass of a tree job of several passes, SLVERR
+    and DECERR. The Nth burst that touches the faulted word gets the error and the passes
+    before it read their bitmaps cleanly. Every record is read by its own job alone, and
+    each faulted job is followed by a short clean tree job."""
+    case = TreeCase(seed)
+    faulted = []
+
+    def good():
+        seq = case.add_sequence(60, 16, FP8, 128, heads=1)
+        case.submit(case.tree_job(seq, 12, 50, group=2, tokens=4))
+
+    def submit(desc, nth, response, node):
+        passes = sum(not job_pass.empty for job_pass in model.job_passes(desc))
+        if not 2 <= nth <= passes:
+            raise AssertionError(f"burst {nth} of {passes} passes")
+        case.submit(desc)
+        addr = case.regs.mask_base + RECORD * desc.tindex + WORD * node
+        case.fault(addr, addr + WORD - 1, response, nth=nth)
+        faulted.append(len(case.descs) - 1)
+        good()
+
+    good()
+
+    # prefill over three KV heads on nodes 4 to 7, the third pass
+    seq = case.add_sequence(300, 32, FP8, 128, heads=3)
+    submit(case.tree_job(seq, 24, 280, group=2, tokens=4, kvheads=3), 3, "SLVERR", 5)
+
+    # partition job of four partitions, nodes 2 to 9, the last beat of the fourth pass
+    seq = case.add_sequence(500, 16, INT8, 128, heads=1, smode=P["SMODE_TOKEN"])
+    desc = case.tree_job(seq, 30, 472, opcode=PARTITION, group=1, tokens=8,
+                         smode=P["SMODE_TOKEN"], part_pages=8, part_count=4)
+    submit(desc, 4, "DECERR", 9)
+
+    # one node at G = 8 over two KV heads with a window, the second pass
+    seq = case.add_sequence(400, 16, BF16, 64, heads=2)
+    submit(case.tree_job(seq, 40, 380, group=8, tokens=1, kvheads=2, window=200), 2,
+           "DECERR", 20)
+
+    # prefill over four KV heads at G = 1, the second pass
+    seq = case.add_sequence(200, 64, FP8, 256, heads=4)
+    submit(case.tree_job(seq, 16, 190, group=1, tokens=8, kvheads=4), 2, "SLVERR", 6)
+
+    case.run()
+    expect_code(case, P["ERR_MASK_READ"], faulted)
+    expect_code(case, 0, [i for i in range(len(case.descs)) if i not in faulted])
+    return case
+
+
 def named_keys(case, desc):
     """Keys that some row's bitmap names, with the bits at or above TREE_SIZE cleared."""
     prefix = desc.length - desc.tsize
@@ -355,5 +404,6 @@ SCENARIOS = {
     "tree_parse_edges": (scenario_tree_parse_edges, 65),
     "tree_read_errors": (scenario_tree_read_errors, 66),
     "tree_out_of_pool": (scenario_tree_out_of_pool, 67),
+    "tree_late_errors": (scenario_tree_late_errors, 164),
     "tree_reset": (scenario_tree_reset, 68),
 }

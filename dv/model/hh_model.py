@@ -439,7 +439,26 @@ def _overlaps(ranges, faults, kind):
 # JOB MODEL
 
 
-def run_job(desc_bytes, regs, mem, dindex, faults=()):
+def _counted_hits(reads, faults, counts):
+    """Codes of the job's reads that meet the Nth read of a counted range. counts holds
+    the reads of each range before this job and is advanced past the job's own. The model
+    counts read items, which are single bursts only for bitmap and frequency reads."""
+    codes = []
+    for number, (lo, hi, kind, nth) in enumerate(faults):
+        if not nth:
+            continue
+        touching = [read for read in reads if read[-2] <= hi and lo <= read[-1]]
+        for read in touching:
+            if read[0] not in (P["ERR_MASK_READ"], P["ERR_ROPE_READ"]):
+                raise ValueError(f"counted fault {lo:#x} meets a read of code {read[0]:#x}")
+        index = nth - counts[number] - 1
+        if 0 <= index < len(touching):
+            codes.append(touching[index][0])
+        counts[number] += len(touching)
+    return codes
+
+
+def run_job(desc_bytes, regs, mem, dindex, faults=(), counts=None):
     """Expected writes and completion of one descriptor.
 
     faults lists (first byte, last byte, "R" or "W") ranges answered with an error. A job
@@ -447,7 +466,15 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
     lowest code is returned and the caller must make sure that it is also the first. Where
     the order is not specified, codes lists every code the job may end with, and the
     completion mask leaves CODE unchecked.
+
+    A read range may carry a fourth field N, and then only the Nth read that touches it is
+    answered with the error, counted over the ring in counts. Such a range must be read by
+    one job alone, because the order of two jobs' reads is not specified.
     """
+    counted = [(*fault, 0)[:4] for fault in faults]
+    faults = [fault[:3] for fault in counted if not fault[3]]
+    if counts is None:
+        counts = [0] * len(counted)
     desc = Descriptor.unpack(desc_bytes)
     result = JobResult(dindex=dindex, desc=desc)
     slot = regs.dring_base + 64 * (dindex % (1 << regs.dring_log2))
@@ -466,6 +493,7 @@ def run_job(desc_bytes, regs, mem, dindex, faults=()):
 
     fault_write = _overlaps(result.write_ranges, faults, "W")
     codes = [read[0] for read in result.reads if _hit(read, faults, "R")]
+    codes += _counted_hits(result.reads, counted, counts)
     if result.code:
         codes.append(result.code)
     if fault_write:
@@ -641,8 +669,9 @@ def _run_merge(desc, regs, mem, result):
 def run_ring(descs, regs, mem, first_index=0, faults=()):
     """Runs descriptors in ring order against one memory, applying each job's writes."""
     results = []
+    counts = [0] * len(faults)
     for offset, desc_bytes in enumerate(descs):
-        result = run_job(desc_bytes, regs, mem, first_index + offset, faults)
+        result = run_job(desc_bytes, regs, mem, first_index + offset, faults, counts)
         for addr, data in result.writes:
             mem.write(addr, data)
         results.append(result)
