@@ -760,8 +760,24 @@ CONS written while the engine    the write takes effect the next cycle, and the
 writes an entry                  entry in progress is not affected
 two jobs write one address       order not specified, unless the later job is
                                  fenced
-a job reads what an earlier job  the value read is not specified, unless the
-in flight writes                 later job is fenced
+a pass's query, scale-table,     the pass reads the values from before those
+bitmap or frequency read meets   writes, and the writes land over them
+an output or partial-state write
+of the same pass or a later pass
+of its job
+one of those reads meets a write order not specified. Each beat read holds the
+of an earlier pass of the same   value from before the write or the written
+job                              value, and the later pass computes with the
+                                 values it read.
+one of those reads meets a write the value from before the write, with or
+of a later job                   without FENCE
+one of those reads meets a write order not specified unless the reading job is
+of an earlier job in flight      fenced. Each beat read holds the value from
+                                 before the write or the written value. A
+                                 fenced job reads the written value.
+a block-table, K/V or per-token  the value read is not specified, unless the
+scale read meets a write of an   reading job is fenced
+earlier job in flight
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
 query and scale-table reads,     issued in an order that is not specified
@@ -781,3 +797,14 @@ cycle to the same register       before the write
 access in the first cycle after  completes normally
 reset
 ================================ =============================================
+
+The rows on reads that meet writes follow from the order of passes. A pass
+takes its first key only after its query, scale-table, bitmap and frequency
+reads have all been answered, passes run one at a time in ring order, and a
+pass issues its output or partial-state writes only once it has ended. The
+reads of a pass can be issued while an earlier pass, of its own job or of an
+earlier one, is still running or writing, so they can meet that pass's writes
+in either order. Every write is a whole 32-byte beat, and we assume that the
+memory reads and writes a beat whole, so a beat read never mixes the two
+values. The beats of one burst can differ, and so can the values that two
+passes read from one beat.

@@ -56,7 +56,7 @@ class CaseBuilder:
         self.free_pages = list(self.rng.permutation(pool_pages))
         self.next_addr = data_base
         self.descs = []
-        self.faults = []  # (first byte, last byte, response, "R" or "W")
+        self.faults = []  # (first byte, last byte, response, "R" or "W", N or 0)
         self.guards = []  # (address, bytes) that no job may write
         self.regions = {}  # output region of each descriptor, by id
         self.results = None
@@ -233,8 +233,9 @@ class CaseBuilder:
         self.descs.append(desc)
         return desc
 
-    def fault(self, first, last, response="SLVERR", kind="R"):
-        self.faults.append((first, last, response, kind))
+    def fault(self, first, last, response="SLVERR", kind="R", nth=0):
+        """Error range. With nth, only the nth read burst that touches it gets the error."""
+        self.faults.append((first, last, response, kind, nth))
 
     # MODEL AND FILES
 
@@ -244,7 +245,7 @@ class CaseBuilder:
         for index, desc in enumerate(self.descs):
             self.mem.write(self.regs.dring_base + 64 * index, desc.pack())
         image = self.mem.copy()
-        faults = [(lo, hi, kind) for lo, hi, _, kind in self.faults]
+        faults = [(lo, hi, kind, nth) for lo, hi, _, kind, nth in self.faults]
         packed = [desc.pack() for desc in self.descs]
         self.results = model.run_ring(packed, self.regs, image, 0, faults)
         return self.results
@@ -277,8 +278,8 @@ class CaseBuilder:
     def script(self, timeout):
         lines = [f"seed {self.seed}", "lat {} {} {} {}".format(*self.lat),
                  f"reorder {self.reorder}", f"bp {self.backpressure}", f"timeout {timeout}"]
-        for lo, hi, response, kind in self.faults:
-            lines.append(f"err {lo:X} {hi:X} {response} {kind}")
+        for lo, hi, response, kind, nth in self.faults:
+            lines.append(f"err {lo:X} {hi:X} {response} {kind}" + (f" {nth}" if nth else ""))
         setup = [f"reg {offset:03X} {value:X}" for offset, value in self.regs.writes()]
         setup.append(f"reg {P['REG_CTRL']:03X} {1 << P['CTRL_ENABLE_BIT']:X}")
         count = len(self.descs)
@@ -1344,6 +1345,11 @@ SCENARIOS.update(BEAT_FAULT_SCENARIOS)
 from gen_rope import SCENARIOS as ROPE_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(ROPE_SCENARIOS)
+
+# SCENARIOS OF READS THAT MEET WRITES
+from gen_overlap import SCENARIOS as OVERLAP_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(OVERLAP_SCENARIOS)
 
 
 def build(name, seed=None):
