@@ -541,14 +541,21 @@ module tb_host (
         void'($sscanf(lines[i], "%s %d", word, number));
         timeout_cycles = number;
       end else if (word == "err") begin
+        string words[$];
         string kind;
         string dir;
         int fields;
+        // Each word is read alone, because the coverage simulator's $sscanf
+        // returns -1 rather than a count when a line ends before its format.
         number = 0;
-        fields = $sscanf(lines[i], "%s %h %h %s %s %d", word, low, high, kind, dir, number);
-        if (fields < 5 || (fields == 6 && (number == 0 || dir != "R"))) begin
-          fail({"bad line: ", lines[i]});
-        end
+        fields = split(lines[i], words);
+        if (fields < 5 || fields > 6) fail({"bad line: ", lines[i]});
+        void'($sscanf(words[1], "%h", low));
+        void'($sscanf(words[2], "%h", high));
+        kind = words[3];
+        dir  = words[4];
+        if (fields == 6) void'($sscanf(words[5], "%d", number));
+        if (fields == 6 && (number == 0 || dir != "R")) fail({"bad line: ", lines[i]});
         add_error_range(low, high, kind == "DECERR" ? AXI_RESP_DECERR : AXI_RESP_SLVERR, dir == "W",
                         fields == 6 ? number : 0);
         if (!(kind inside {"SLVERR", "DECERR"}) || !(dir inside {"R", "W"})) begin
@@ -684,7 +691,16 @@ module tb_host (
     read_lines({case_dir, "/expect_mem.hex"}, lines);
     foreach (lines[i]) begin
       fields = split(lines[i], words);
-      parsed = $sscanf(lines[i], "%h %h %h %d %d", addr, expected, mask, group, choice);
+      parsed = 0;
+      if (fields inside {3, 5}) begin
+        parsed += $sscanf(words[0], "%h", addr);
+        parsed += $sscanf(words[1], "%h", expected);
+        parsed += $sscanf(words[2], "%h", mask);
+      end
+      if (fields == 5) begin
+        parsed += $sscanf(words[3], "%d", group);
+        parsed += $sscanf(words[4], "%d", choice);
+      end
       if (!(fields inside {3, 5}) || parsed != fields ||
           (fields == 5 && (group > 16'hFFFF || choice > 16'hFFFF))) begin
         fail({"bad expect_mem.hex line: ", lines[i]});
