@@ -101,6 +101,110 @@ def cover_points(points):
     return hits
 
 
+def point_key(fields, exclusions):
+    """Key of a line, branch or cover point that the report counts, else None."""
+    if fields.get("page") == COVER_PAGE:
+        return ("cover", fields.get("h", fields.get("o", "?")).split(COVER_INSTANCE, 1)[-1])
+    path = fields.get("f", "")
+    path = os.path.relpath(path, ROOT) if os.path.isabs(path) else path
+    line = int(fields.get("l", "0"))
+    if fields.get("t") not in ("line", "branch") or unit_of(path) is None \
+            or excluded(exclusions, path, line):
+        return None
+    return (fields.get("t"), path, line, fields.get("n", ""), fields.get("o", ""))
+
+
+def pick_runs(data_dir, log, exclusions):
+    """The cheapest set of passed runs found that reaches every point that the runs of
+    data_dir reach together, with its CPU seconds. A run costs its simulation time,
+    and a seed other than a test's first also the time to write its case, because
+    make test writes only the first seeds into the case store."""
+    reached = collections.defaultdict(set)
+    for path in glob.glob(os.path.join(data_dir, "*.dat")):
+        name = re.sub(r"_[A-Za-z0-9]+\.dat$", "", os.path.basename(path))
+        for fields, count in read_points(path):
+            key = point_key(fields, exclusions) if count else None
+            if key:
+                reached[name].add(key)
+    cost = {}
+    first_seed = {}
+    with open(log) as handle:
+        for line in handle:
+            match = re.match(r"(PASS|XPASS)\s+(\S+) seed=(\d+) \(\d+ s, (\d+) s CPU"
+                             r"(?:, (\d+) s of it for the case)?", line)
+            if match:
+                name, seed = match.group(2), int(match.group(3))
+                first_seed[name] = min(first_seed.get(name, seed), seed)
+                cost[(name, seed)] = (int(match.group(4)), int(match.group(5) or 0))
+    runs = {}
+    for (name, seed), (total, case) in cost.items():
+        if f"{name}_s{seed}" in reached:
+            runs[(name, seed)] = (reached[f"{name}_s{seed}"],
+                                  max(1, total - case if seed == first_seed[name] else total))
+    goal = set().union(*(points for points, _ in runs.values()))
+
+    def seconds(chosen):
+        return sum(runs[run][1] for run in chosen)
+
+    def prune(chosen):
+        """Drops, costliest first, every run that the others make up for."""
+        for run in sorted(chosen, key=lambda run: -runs[run][1]):
+            rest = [other for other in chosen if other != run]
+            if goal <= set().union(*(runs[other][0] for other in rest)):
+                chosen = rest
+        return chosen
+
+    # Greedy by new points per second, and pruning of all runs, whichever is cheaper
+    greedy = []
+    covered = set()
+    while covered != goal:
+        best = max(runs, key=lambda run: len(runs[run][0] - covered) / runs[run][1])
+        greedy.append(best)
+        covered |= runs[best][0]
+    chosen = min(prune(greedy), prune(list(runs)), key=seconds)
+    return sorted(chosen), seconds(chosen), len(goal), seconds(runs)
+
+
+def parse_seeds(text):
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        seeds += range(int(first), int(last or first) + 1)
+    return seeds
+
+
+def top_level_lines(lines, runs=None):
+    """Lines of the test list whose tests run on the top-level testbench. With runs
+    (NAME or NAME:SEEDS), only the named tests are kept, each with the seeds named,
+    and a test or seed that the list lacks is refused."""
+    wanted = {}
+    for run in runs or []:
+        name, _, seeds = run.partition(":")
+        wanted[name] = parse_seeds(seeds) if seeds else None
+    kept = []
+    found = set()
+    for line in lines:
+        words = line.split("#", 1)[0].split()
+        if len(words) >= 2 and not (words[1] == "case" or words[1].startswith("gen:")):
+            continue
+        if runs is not None and words:
+            if words[0] not in wanted:
+                continue
+            found.add(words[0])
+            seeds = wanted[words[0]]
+            if seeds is not None:
+                missing = sorted(set(seeds) - set(parse_seeds(words[2])))
+                if missing:
+                    raise ValueError(f"{words[0]} has no seed {missing[0]} in the test list")
+                line = re.sub(r"^(\s*\S+\s+\S+\s+)\S+", lambda match: match.group(1)
+                              + ",".join(map(str, seeds)), line)
+        kept.append(line)
+    absent = sorted(set(wanted) - found)
+    if absent:
+        raise ValueError(f"no top-level test {absent[0]} in the test list")
+    return kept
+
+
 def percent(tally):
     return 100.0 * tally[0] / tally[1] if tally[1] else 100.0
 
@@ -121,6 +225,9 @@ def main():
     parser.add_argument("--build", default="build/covformal/cov", help="output folder")
     parser.add_argument("--tests", default="dv/tests/tests.txt")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--runs", nargs="*",
+                        help="tests to run, each as NAME or NAME:SEEDS (for example 1,2 or "
+                        "3-5); a name alone runs every seed of the list")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--target", type=float, default=90.0)
@@ -128,6 +235,8 @@ def main():
         "--report-only", action="store_true", help="report the data of an earlier run again"
     )
     parser.add_argument("--missed", action="store_true", help="list every point never reached")
+    parser.add_argument("--pick", action="store_true",
+                        help="print the cheapest runs of the last run that reach all its points")
     parser.add_argument("--run-args", default="+verilator+seed+{seed} +verilator+rand+reset+2",
                         help="options of every run; {seed} is replaced")
     parser.add_argument("--case-store", default="",
@@ -157,12 +266,15 @@ def main():
         # Unit testbenches do not run on the top-level build, so only case and
         # generated sources are kept.
         tests = os.path.join(build, "tests.txt")
-        with open(args.tests) as source, open(tests, "w") as kept:
-            for line in source:
-                words = line.split("#", 1)[0].split()
-                if len(words) >= 2 and not (words[1] == "case" or words[1].startswith("gen:")):
-                    continue
-                kept.write(line)
+        with open(args.tests) as source:
+            lines = source.readlines()
+        try:
+            lines = top_level_lines(lines, args.runs)
+        except ValueError as error:
+            print(error)
+            return 1
+        with open(tests, "w") as kept:
+            kept.writelines(lines)
         runner = [
             sys.executable,
             "dv/run_tests.py",
@@ -239,6 +351,16 @@ def main():
             print("  " + item)
     with open(os.path.join(build, "missed.txt"), "w") as handle:
         handle.write("\n".join(missed) + "\n")
+
+    if args.pick:
+        chosen, seconds, goal, all_seconds = pick_runs(
+            data_dir, os.path.join(build, "tests.log"), exclusions)
+        seeds = collections.defaultdict(list)
+        for name, seed in chosen:
+            seeds[name].append(str(seed))
+        print(f"{len(chosen)} runs reach the {goal} points of the last run in {seconds} s of "
+              f"CPU time, against {all_seconds} s for all its runs:")
+        print(" ".join(f"{name}:{','.join(seeds[name])}" for name in sorted(seeds)))
 
     lines = percent(total["line"])
     branches = percent(total["branch"])
