@@ -8,8 +8,11 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
+import time
 
 UNITS = ["cmd", "seq", "bt", "kvf", "deq", "rope", "score", "wgt", "out", "mrg"]
 TABLE = "dv/mutants/mutants.tsv"
@@ -184,7 +187,36 @@ COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
 RUN_FAILURE = re.compile(r"^ERROR:|TB FAIL|\bFAIL\b|watchdog", re.M)
 
 
-def run_test(copy, test, args):
+# CPU seconds of each row's runs and proofs, and of the cases its runs wrote
+ROW_CPU = {}
+CASE_CPU = {}
+
+
+def run_measured(command, cwd, timeout, row_id):
+    """Runs a command in a session of its own and adds its CPU time, with that of every
+    process it waited for, to the row. A run past its time-out is killed with its
+    children."""
+    with tempfile.TemporaryFile() as out:
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                ROW_CPU[row_id] = ROW_CPU.get(row_id, 0.0) + usage.ru_utime + usage.ru_stime
+                raise subprocess.TimeoutExpired(command, timeout)
+            time.sleep(0.2)
+        ROW_CPU[row_id] = ROW_CPU.get(row_id, 0.0) + usage.ru_utime + usage.ru_stime
+        out.seek(0)
+        output = out.read().decode(errors="replace")
+    return subprocess.CompletedProcess(command, os.waitstatus_to_exitcode(status), output, "")
+
+
+def run_test(copy, test, args, row_id):
     """Run one test in a mutant copy: 'killed', 'survived' or 'no build'."""
     build = os.path.join(copy, "build", "test")
     command = [sys.executable, "dv/run_tests.py", "--sim-cmd", args.sim_cmd,
@@ -195,10 +227,12 @@ def run_test(copy, test, args):
     elif args.seeds_per_test:
         command += ["--seeds-per-test", str(args.seeds_per_test)]
     try:
-        status = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                                timeout=args.timeout)
+        status = run_measured(command, copy, args.timeout, row_id)
     except subprocess.TimeoutExpired:
         return "no kill (time-out)"
+    written = re.search(r"([\d.]+) of them to write cases", status.stdout)
+    if written:
+        CASE_CPU[row_id] = CASE_CPU.get(row_id, 0.0) + 60 * float(written.group(1))
     if "0 passed, 0 failed" in status.stdout:
         return "no such test"
     if status.returncode == 0:
@@ -254,7 +288,7 @@ def run_row(row, args):
     tests = [row["test"]] if row["test"] else UNIT_TESTS[row["unit"]]
     outcome = "survived"
     for test in tests:
-        outcome = run_test(copy, test, args)
+        outcome = run_test(copy, test, args, row["id"])
         if outcome == "killed":
             row["test"] = test
             break
@@ -299,13 +333,12 @@ def prove_row(row, args):
     else:
         command = ["sby", "-f", "-d", os.path.join(work, "sby"), config]
     try:
-        status = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                                timeout=args.proof_timeout)
+        status = run_measured(command, work, args.proof_timeout, row["id"])
     except subprocess.TimeoutExpired:
         return row, "proof timed out"
     except FileNotFoundError:
         return row, f"no {tool}"
-    open(os.path.join(work, f"{tool}.log"), "w").write(status.stdout + status.stderr)
+    open(os.path.join(work, f"{tool}.log"), "w").write(status.stdout)
     if status.returncode == 0 and passed in status.stdout:
         return row, row["result"]
     return row, "proof failed"
@@ -337,8 +370,8 @@ def run(args):
                 note = "(known issue)"
             else:
                 failures += 1
-            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['file']}:{row['line']} {note}",
-                  flush=True)
+            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['file']}:{row['line']} "
+                  f"({ROW_CPU.get(row['id'], 0):.0f} s CPU) {note}", flush=True)
         for row, outcome in pool.map(lambda r: run_row(r, args), selected):
             row["result"] = outcome
             note = ""
@@ -351,12 +384,15 @@ def run(args):
                 note = "(known issue)"
             else:
                 failures += 1
-            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']} {note}", flush=True)
+            print(f"{row['id']} {row['unit']:5} {outcome:10} {row['test']} "
+                  f"({ROW_CPU.get(row['id'], 0):.0f} s CPU) {note}", flush=True)
     for ident, outcome in leaving:
         print(f"{ident} must leave the table ({outcome}). Remove its row and draw a "
               "replacement with 'draw --add'.")
     if args.update:
         write_table(rows)
+    print(f"{len(ROW_CPU)} rows took {sum(ROW_CPU.values()) / 60:.1f} minutes of CPU time, "
+          f"{sum(CASE_CPU.values()) / 60:.1f} of them to write cases")
     print(f"{passed} passed, {failures} failed")
     return 1 if failures else 0
 
