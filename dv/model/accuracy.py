@@ -158,22 +158,23 @@ def pass_inputs(case, result, job_pass, rotate=True):
         pair = fp.bits_f32(mem.read_u32(desc.aux_addr + 8 * job_pass.head, 2))
         k_scale[:] = pair[0]
         v_scale[:] = pair[1]
-    for i, position in enumerate(positions):
-        page = int(bt[position // ps])
-        token = position % ps
+    # One read per page, because the tokens of a page lie side by side in the pools
+    # and in the scale tables.
+    i = 0
+    while i < positions.size:
+        page = int(bt[positions[i] // ps])
+        token = int(positions[i] % ps)
+        count = min(ps - token, positions.size - i)
         offset = (page * regs.page_stride + job_pass.head * model.slice_bytes(desc)
                   + token * d * eb)
-        k[i] = fp.element_values(mem.read(regs.kpool_base + offset, d * eb).view(word),
-                                 desc.dtype)
-        v[i] = fp.element_values(mem.read(regs.vpool_base + offset, d * eb).view(word),
-                                 desc.dtype)
+        for pool, values in ((regs.kpool_base, k), (regs.vpool_base, v)):
+            raw = mem.read(pool + offset, count * d * eb).view(word)
+            values[i:i + count] = fp.element_values(raw, desc.dtype).reshape(count, d)
         if desc.smode == P["SMODE_TOKEN"]:
-            k_scale[i] = fp.bits_f32(mem.read_u32(
-                model.token_scale_addr(desc, regs, regs.kscale_base, page, job_pass.head,
-                                       token)))[0]
-            v_scale[i] = fp.bits_f32(mem.read_u32(
-                model.token_scale_addr(desc, regs, regs.vscale_base, page, job_pass.head,
-                                       token)))[0]
+            for base, scales in ((regs.kscale_base, k_scale), (regs.vscale_base, v_scale)):
+                scales[i:i + count] = fp.bits_f32(mem.read_u32(model.token_scale_addr(
+                    desc, regs, base, page, job_pass.head, token), count))
+        i += count
     if rotate and desc.rope_mode in (1, 2):
         with np.errstate(invalid="ignore", over="ignore"):
             k = rotate_f64(k, desc, regs, mem, job_pass.kfirst, job_pass.klast)
