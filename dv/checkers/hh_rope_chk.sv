@@ -32,7 +32,10 @@ module hh_rope_chk #(
     input logic         path_take,
     input logic         path_long,
     input logic         path_bank,
-    input logic         path_next
+    input logic         path_next,
+    input logic         in_tree_key,
+    input logic [ 24:0] in_offset,
+    input logic [  6:0] delta_s1
 );
 
   `include "hh_pipe.vh"
@@ -157,16 +160,20 @@ module hh_rope_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_rope_map_we |-> written[deq_rope_map_bank]);
 
+  // The bank of a START counts as busy in the START's own cycle, because the START
+  // reads its settings then.
+  wire [1:0] held = busy | (in_start ? (path_next ? 2'b10 : 2'b01) : 2'b00);
+
   a_cfg_idle_write :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_cfg_we |-> !busy[deq_rope_cfg_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_cfg_we |-> !held[deq_rope_cfg_bank])
   else $error("settings written while their bank's pass is in hh_rope");
 
   a_freq_idle_write :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_f_we |-> !busy[deq_rope_f_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_f_we |-> !held[deq_rope_f_bank])
   else $error("frequencies written while their bank's pass is in hh_rope");
 
   a_map_idle_write :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_map_we |-> !busy[deq_rope_map_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rope_map_we |-> !held[deq_rope_map_bank])
   else $error("depths written while their bank's pass is in hh_rope");
 
   a_write_lands :
@@ -212,17 +219,22 @@ module hh_rope_chk #(
   // The keys of a RoPE pass arrive at consecutive positions from its first key,
   // and the chunks of a key at d = 256 on consecutive cycles.
   logic pass_wide;
+  logic pass_cross;  // half pairs across the chunks
   int unsigned pass_pairs;  // R / 2
   logic [23:0] next_pos;
   logic chunk_due;
   int unsigned pass_keys;
   logic [23:0] key_phase_pos[KEY_RING];  // phase positions of the latest keys
+  wire start_cross = (cfg_mode_c[path_next] == 2'd2) && (cfg_hd_c[path_next] == 2'd2) &&
+      (cfg_dim_c[path_next] == 2'd0);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chunk_due <= 1'b0;
+      chunk_due  <= 1'b0;
+      pass_cross <= 1'b0;
     end else begin
       if (in_start) begin
         pass_wide  <= (cfg_hd_c[path_next] == 2'd2);
+        pass_cross <= start_cross;
         pass_pairs <= (32 << cfg_hd_c[path_next]) >> cfg_dim_c[path_next];
         next_pos   <= cfg_kfirst_c[path_next];
         pass_keys  <= 0;
@@ -248,10 +260,27 @@ module hh_rope_chk #(
 
   // A pass of any length is checked, because each key's phase position is kept
   // only until its lanes have stepped, in a ring indexed by the key's number.
-  always_ff @(posedge clk) begin
-    if (in_data && path_take && !deq_k_chunk)
-      key_phase_pos[pass_keys%KEY_RING] <= phase_position(path_bank, deq_k_pos);
+  // The key's delta, its phase position less its position, is checked in the next
+  // cycle against the first delta register.
+  logic key_due_s1;
+  logic [6:0] key_delta_s1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_due_s1 <= 1'b0;
+    end else begin
+      key_due_s1 <= in_data && path_take && !deq_k_chunk;
+      if (in_data && path_take && !deq_k_chunk) begin
+        logic [23:0] position;
+        position = phase_position(path_bank, deq_k_pos);
+        key_phase_pos[pass_keys%KEY_RING] <= position;
+        key_delta_s1 <= 7'(position - deq_k_pos);
+      end
+    end
   end
+
+  a_key_delta :
+  assert property (@(posedge clk) disable iff (!rst_n) key_due_s1 |-> delta_s1 == key_delta_s1)
+  else $error("key delta %0d, expected %0d", $signed(delta_s1), $signed(key_delta_s1));
 
   a_key_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -262,11 +291,86 @@ module hh_rope_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (in_data && path_take) |-> (deq_k_chunk == chunk_due) && (pass_wide || !deq_k_chunk));
 
+  // The keys of a tree pass end at LENGTH - 1, which is PREFIX + N - 1.
+  a_tree_key_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_data && path_take && cfg_tree_c[path_bank]) |->
+      ({1'b0, deq_k_pos} < {1'b0, cfg_prefix_c[path_bank]} + 25'(cfg_tsize_c[path_bank])) &&
+      (cfg_tsize_c[path_bank] <= 7'd64))
+  else
+    $error(
+        "tree key at %0d, PREFIX %0d, N %0d",
+        deq_k_pos,
+        cfg_prefix_c[path_bank],
+        cfg_tsize_c[path_bank]
+    );
+
+  // WRITES LANDED
+  // A bitmap beat reaches the depth table one cycle after it arrives, and a
+  // frequency beat reaches the lanes two cycles after. An entry counts as written
+  // for its bank's pass once its beat has landed after the bank's settings, so a
+  // beat still in flight when the settings are written counts for nothing.
+  logic map_s1;
+  logic map_stale_s1;
+  logic map_bank_s1;
+  logic [3:0] map_beat_s1;
+  logic f_s1;
+  logic f_s2;
+  logic f_stale_s1;
+  logic f_stale_s2;
+  logic f_bank_s1;
+  logic f_bank_s2;
+  logic [4:0] f_beat_s1;
+  logic [4:0] f_beat_s2;
+  logic [15:0] map_landed[2];
+  logic [31:0] freq_landed[2];
+  logic started;  // a START since reset
+  logic key_s1;
+  logic key_s2;
+  logic chunk_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_s1         <= 1'b0;
+      f_s1           <= 1'b0;
+      f_s2           <= 1'b0;
+      map_landed[0]  <= '0;
+      map_landed[1]  <= '0;
+      freq_landed[0] <= '0;
+      freq_landed[1] <= '0;
+      started        <= 1'b0;
+      key_s1         <= 1'b0;
+      key_s2         <= 1'b0;
+    end else begin
+      map_s1       <= deq_rope_map_we;
+      map_stale_s1 <= deq_rope_cfg_we && (deq_rope_cfg_bank == deq_rope_map_bank);
+      map_bank_s1  <= deq_rope_map_bank;
+      map_beat_s1  <= deq_rope_map_beat;
+      f_s1         <= deq_rope_f_we;
+      f_s2         <= f_s1;
+      f_stale_s1   <= deq_rope_cfg_we && (deq_rope_cfg_bank == deq_rope_f_bank);
+      f_stale_s2   <= f_stale_s1 || (deq_rope_cfg_we && (deq_rope_cfg_bank == f_bank_s1));
+      f_bank_s1    <= deq_rope_f_bank;
+      f_bank_s2    <= f_bank_s1;
+      f_beat_s1    <= deq_rope_f_beat;
+      f_beat_s2    <= f_beat_s1;
+      if (map_s1 && !map_stale_s1) map_landed[map_bank_s1][map_beat_s1] <= 1'b1;
+      if (f_s2 && !f_stale_s2) freq_landed[f_bank_s2][f_beat_s2] <= 1'b1;
+      if (deq_rope_cfg_we) begin
+        map_landed[deq_rope_cfg_bank]  <= '0;
+        freq_landed[deq_rope_cfg_bank] <= '0;
+      end
+      if (in_start) started <= 1'b1;
+      key_s1   <= in_data && path_take;
+      key_s2   <= key_s1;
+      chunk_s1 <= deq_k_chunk;
+    end
+  end
+
   // PHASES
-  // Every lane is checked at every step, not a rotating selection, because that
-  // made the densest RoPE test (perf_rope_stream) take only about a fifth more
-  // CPU time than four watched lanes. The checker reads the lanes by upward name
-  // from the bound hh_rope, because a port list cannot be written as a loop.
+  // Every lane is checked at every step, not a rotating selection. The checker
+  // reads the lanes by upward name from the bound hh_rope, because a port list
+  // cannot be written as a loop.
   logic [LANES-1:0] lane_en;
   logic [LANES-1:0] lane_slot;
   logic [47:0] lane_phase[LANES];
@@ -276,20 +380,45 @@ module hh_rope_chk #(
     assign lane_phase[r] = g_lane[r].u_lane.lane_phase;
   end
 
-  // The n-th step of a lane's slot in a pass belongs to the pass's n-th key.
-  int unsigned lane_steps[LANES][2];
-  always_ff @(posedge clk) begin
-    if (in_start || lane_en != 0) begin
-      for (int r = 0; r < LANES; r++) begin
-        if (in_start) begin
-          lane_steps[r][0] <= 0;
-          lane_steps[r][1] <= 0;
-        end else if (lane_en[r]) begin
-          lane_steps[r][lane_slot[r]] <= lane_steps[r][lane_slot[r]] + 1;
-        end
-      end
-    end
+  // STATE THAT A RESET LEAVES
+  // The depth table, the lanes' frequencies and accumulators and the pass bank
+  // keep no value from reset that is used. A depth is read only for a tree key of
+  // a RoPE pass and a lane's phase only at its step, each from an entry written for
+  // the pass, and the pass bank is read only after a START. The proofs of mutants
+  // M48, M50, M58 and M64 rest on these rules.
+  a_depth_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_data && path_take && in_tree_key) |-> map_landed[path_bank][in_offset[5:2]])
+  else $error("depth of node %0d read before its bitmap beat was written", in_offset[5:0]);
+
+  logic [LANES-1:0] lane_landed;
+  for (genvar r = 0; r < LANES; r++) begin : g_landed
+    assign lane_landed[r] = freq_landed[path_bank][int'(lane_slot[r])*(LANES/4)+r/4];
   end
+
+  a_phase_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_en & ~lane_landed) == 0)
+  else
+    $error(
+        "lane %0d stepped an entry whose frequency beat was not written",
+        first_lane(
+            $sampled(lane_en & ~lane_landed)
+        )
+    );
+
+  // A lane steps two cycles after its key arrives, and for half pairs across the
+  // chunks as the key's second chunk arrives and a cycle later.
+  wire step_due = pass_cross ? ((in_data && path_take && deq_k_chunk) || (key_s1 && chunk_s1)) :
+      key_s2;
+
+  a_step_follows_key :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_en != 0) |-> step_due)
+  else $error("lanes stepped with no key due");
+
+  a_bank_read_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((lane_en != 0) || (in_data && path_take && in_tree_key)) |-> started)
+  else $error("pass bank read before a START");
 
   // Frequency beats written since the bank's settings
   logic [31:0] freq_seen[2];
@@ -303,15 +432,20 @@ module hh_rope_chk #(
     end
   end
 
+  // The low 48 bits of the product need only its low 64 bits, so the simulator
+  // forms it without wide arithmetic.
   function automatic logic [47:0] phase_of(logic [23:0] pos, logic [47:0] freq);
-    logic [71:0] product;
-    product = 72'(pos) * 72'(freq);
+    logic [63:0] product;
+    product = 64'(pos) * 64'(freq);
     return product[47:0];
   endfunction
 
   // The lanes' checks are formed once per cycle at the clock edge and asserted in
   // the next cycle, because checks that followed every change of a lane's phase
-  // took longer to simulate.
+  // took longer to simulate. The n-th step of a lane's slot in a pass belongs to
+  // the pass's n-th key. The step counts are read and written by this block alone,
+  // so they are updated at once, and each check vector is written once a cycle.
+  int unsigned lane_steps[LANES][2];
   logic [LANES-1:0] step_bad;
   logic [LANES-1:0] freq_bad;
   logic [LANES-1:0] phase_bad;
@@ -329,34 +463,60 @@ module hh_rope_chk #(
       phase_bad <= '0;
       count_bad <= '0;
     end else begin
-      step_bad  <= '0;
-      freq_bad  <= '0;
-      phase_bad <= '0;
-      count_bad <= '0;
-      for (int r = LANES - 1; r >= 0; r--) begin
-        if (lane_en[r]) begin
-          int unsigned n;
-          int unsigned pair;
-          logic [47:0] want;
-          n = lane_steps[r][lane_slot[r]];
-          pair = r + LANES * int'(lane_slot[r]);
-          want = phase_of(key_phase_pos[n%KEY_RING], freq_c[path_bank][pair]);
-          step_bad[r]  <= !(n < pass_keys && pass_keys - n <= KEY_RING);
-          freq_bad[r]  <= !freq_seen[path_bank][pair/4];
-          phase_bad[r] <= (lane_phase[r] != want);
-          if (lane_phase[r] !== want) begin
-            bad_lane  <= r;
-            bad_phase <= lane_phase[r];
-            bad_want  <= want;
+      logic [LANES-1:0] step_fail;
+      logic [LANES-1:0] freq_fail;
+      logic [LANES-1:0] phase_fail;
+      logic [LANES-1:0] count_fail;
+      step_fail  = '0;
+      freq_fail  = '0;
+      phase_fail = '0;
+      count_fail = '0;
+
+      // Pair r + 64 s steps once per key when it lies below R / 2, and never otherwise.
+      if (long_end_out) begin
+        for (int r = LANES - 1; r >= 0; r--) begin
+          if (lane_steps[r][0] != (r < pass_pairs ? pass_keys : 0) ||
+              lane_steps[r][1] != (r + LANES < pass_pairs ? pass_keys : 0)) begin
+            count_fail[r] = 1'b1;
+            count_lane <= r;
           end
         end
-        // Pair r + 64 s steps once per key when it lies below R / 2, and never otherwise.
-        if (long_end_out && (lane_steps[r][0] != (r < pass_pairs ? pass_keys : 0) ||
-                             lane_steps[r][1] != (r + LANES < pass_pairs ? pass_keys : 0))) begin
-          count_bad[r] <= 1'b1;
-          count_lane   <= r;
+      end
+
+      // Most cycles step no lane, and the lanes are visited only in those that do.
+      if (lane_en != 0) begin
+        for (int r = LANES - 1; r >= 0; r--) begin
+          if (lane_en[r]) begin
+            int unsigned n;
+            int unsigned pair;
+            logic [47:0] want;
+            n = lane_steps[r][lane_slot[r]];
+            pair = r + LANES * int'(lane_slot[r]);
+            want = phase_of(key_phase_pos[n%KEY_RING], freq_c[path_bank][pair]);
+            step_fail[r] = !(n < pass_keys && pass_keys - n <= KEY_RING);
+            freq_fail[r] = !freq_seen[path_bank][pair/4];
+            if (lane_phase[r] !== want) begin
+              phase_fail[r] = 1'b1;
+              bad_lane  <= r;
+              bad_phase <= lane_phase[r];
+              bad_want  <= want;
+            end
+            lane_steps[r][lane_slot[r]] = n + 1;
+          end
         end
       end
+
+      if (in_start) begin
+        for (int r = 0; r < LANES; r++) begin
+          lane_steps[r][0] = 0;
+          lane_steps[r][1] = 0;
+        end
+      end
+
+      step_bad  <= step_fail;
+      freq_bad  <= freq_fail;
+      phase_bad <= phase_fail;
+      count_bad <= count_fail;
     end
   end
 

@@ -80,7 +80,9 @@ module M48_miter (
   always @(*) if (!started_q) assume (!rst_n);
 
   // ENTRY WRITTEN SINCE THE LAST RESET
-  // A reset clears the flag, and only a write of the gold copy sets it.
+  // A reset clears the flag, and only a write of the gold copy sets it. hh_rope
+  // reads a depth only from an entry written since, which the bound assertion
+  // a_depth_read_written of hh_rope_chk checks in every test.
   reg after_reset_q;
   reg written_q;
 

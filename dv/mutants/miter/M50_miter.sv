@@ -163,7 +163,9 @@ module M50_miter (
   always @(*) if (!started_q) assume (!rst_n);
 
   // ENTRIES WRITTEN SINCE THE LAST RESET
-  // A reset clears the flags, and only a write of the gold copy sets one.
+  // A reset clears the flags, and only a write of the gold copy sets one. A lane
+  // steps, and its phase is used, only for an entry written since, which the bound
+  // assertion a_phase_read_written of hh_rope_chk checks in every test.
   reg run1_q;  // reset was low at the last edge
   reg run2_q;  // and at the edge before
   reg [3:0] written_q;

@@ -143,6 +143,9 @@ module M58_miter (
   end
 
   // ENTRIES WRITTEN SINCE THE LAST RESET
+  // A lane steps only for a key due at the lanes and only an entry written since,
+  // which the bound assertions a_step_follows_key and a_phase_read_written of
+  // hh_rope_chk check in every test.
   reg [3:0] written_q;
 
   always @(posedge clk) begin

@@ -106,6 +106,9 @@ module M64_miter (
   always @(*) if (!started_q) assume (!rst_n);
 
   // A START SINCE THE LAST RESET
+  // hh_rope reads the pass bank, at a lane step or a depth read, only after a
+  // START since the last reset, which the bound assertion a_bank_read_after_start
+  // of hh_rope_chk checks in every test.
   reg seen_start_q;
 
   always @(posedge clk) begin
