@@ -21,24 +21,39 @@ all: ci
 # log shows where the run spends it. CI runs the first seed of every test, which
 # for the throughput tests is the seed of the README's results table. make test
 # and make ci CI_SEEDS_PER_TEST=0 run every seed of the list.
-CI_TARGETS := lint elab test-model test accuracy coverage formal mutants
+# The targets of CI_BACKGROUND need nothing that the others make, so they start
+# at once beside them and take the cores that lint and the ends of the runs
+# leave idle. The output of each is printed when it ends. A target written as
+# TARGET:OTHER in CI_TARGETS waits for OTHER of CI_BACKGROUND before it starts.
+CI_BACKGROUND := coverage-build formal
+CI_TARGETS := lint elab test-model test accuracy coverage:coverage-build mutants
 CI_SEEDS_PER_TEST ?= 1
 ci: SHELL := /bin/bash
 ci:
-	@mkdir -p $(BUILD); \
-	cpu() { times > $(BUILD)/ci.times; cpu_seconds=$$(awk 'END { split($$1, user, /[ms]/); \
-	  split($$2, kernel, /[ms]/); printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' \
-	  $(BUILD)/ci.times); }; \
-	ci_start=$$(date +%s); \
-	for target in $(CI_TARGETS); do \
-	  start=$$(date +%s); cpu; cpu_start=$$cpu_seconds; \
-	  if ! $(MAKE) --no-print-directory $$target SEEDS_PER_TEST=$(CI_SEEDS_PER_TEST); then \
-	    echo "ci: $$target failed after $$(( $$(date +%s) - start )) s"; exit 1; \
-	  fi; \
-	  cpu; echo "ci: $$target passed in $$(( $$(date +%s) - start )) s," \
-	    "$$(( cpu_seconds - cpu_start )) s of CPU time"; \
+	@mkdir -p $(BUILD)/ci; \
+	cpu() { awk 'END { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	  printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' $$1; }; \
+	step() { start=$$(date +%s); verdict=failed; \
+	  $(MAKE) --no-print-directory $$1 SEEDS_PER_TEST=$(CI_SEEDS_PER_TEST) && verdict=passed; \
+	  times > $(BUILD)/ci/$$1.times; \
+	  echo "ci: $$1 $$verdict in $$(( $$(date +%s) - start )) s," \
+	    "$$(cpu $(BUILD)/ci/$$1.times) s of CPU time"; \
+	  test $$verdict = passed; }; \
+	ci_start=$$(date +%s); status=0; declare -A background; \
+	for target in $(CI_BACKGROUND); do \
+	  (step $$target) > $(BUILD)/ci/$$target.log 2>&1 & background[$$target]=$$!; \
 	done; \
-	cpu; echo "ci: every target passed in $$(( $$(date +%s) - ci_start )) s, $$cpu_seconds s of CPU time"
+	finish() { wait $${background[$$1]} || status=1; cat $(BUILD)/ci/$$1.log; unset "background[$$1]"; }; \
+	for item in $(CI_TARGETS); do \
+	  target=$${item%%:*}; \
+	  if [ "$$target" != "$$item" ]; then finish $${item#*:}; fi; \
+	  [ $$status -eq 0 ] && (step $$target) || { status=1; break; }; \
+	done; \
+	for target in "$${!background[@]}"; do finish $$target; done; \
+	times > $(BUILD)/ci/ci.times; \
+	if [ $$status -ne 0 ]; then echo "ci: failed after $$(( $$(date +%s) - ci_start )) s"; exit 1; fi; \
+	echo "ci: every target passed in $$(( $$(date +%s) - ci_start )) s," \
+	  "$$(cpu $(BUILD)/ci/ci.times) s of CPU time"
 
 # TOOLS CHECK
 CI_TOOLS := $(REQUIRED_TOOLS) verilator verilator_coverage slang sby eqy
