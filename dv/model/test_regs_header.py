@@ -239,3 +239,83 @@ def test_entry_fields(macros, letter, holding):
             if match and int(match.group(1)) not in reserved:
                 problems.append(f"{name}: word {match.group(1)} has no reserved bits")
     assert not problems, "\n".join(problems)
+
+
+def spec_entry(term):
+    """Body of one definition-list entry of the memory layouts, on one line."""
+    lines = hh_regmap.SPEC.read_text().splitlines()
+    starts = [index for index, line in enumerate(lines) if line == term]
+    assert len(starts) == 1, f"interface.rst: no single entry '{term}'"
+    body = []
+    for line in lines[starts[0] + 1:]:
+        if line.strip() and not line.startswith(" "):
+            break
+        body.append(line.strip())
+    return " ".join(" ".join(body).split())
+
+
+def spec_number(text, pattern, what):
+    match = re.search(pattern, text)
+    assert match, f"interface.rst: {what} not found"
+    return [int(group.replace(",", "")) for group in match.groups()]
+
+
+def header_block(title):
+    """Object-like and function-like macro names of one titled block of the header."""
+    text = HEADER.read_text()
+    start = text.index(f"/* {title} */")
+    after = re.compile(r"^/\*|^#endif", re.M).search(text, start + 1)
+    return set(re.findall(r"^#define[ \t]+(HH_\w+)", text[start:after.start()], re.M))
+
+
+def record_address(folder, macro, base, index):
+    """The macro's address for a base and an index held in the narrowest C types."""
+    base_type = "uint32_t" if base >> 32 == 0 else "uint64_t"
+    source = folder / "rec_addr.c"
+    binary = folder / "rec_addr"
+    source.write_text("\n".join([
+        "#include <stdint.h>", "#include <stdio.h>", '#include "hh_regs.h"', "int main(void) {",
+        f"  {base_type} base = {base:#x}ull;", "  uint8_t index = " + f"{index}u;",
+        f'  printf("%llu\\n", (unsigned long long)({macro}(base, index)));',
+        "  return 0;", "}"]) + "\n")
+    build = subprocess.run([compiler(), *CFLAGS, "-I", str(HEADER.parent), "-o", str(binary),
+                            str(source)], capture_output=True, text=True)
+    assert build.returncode == 0, build.stderr
+    run = subprocess.run([str(binary)], capture_output=True, text=True, check=True)
+    return int(run.stdout)
+
+
+def test_frequency_record(macros, tmp_path):
+    entry = spec_entry("Frequency records")
+    record_bytes, = spec_number(entry, r"holds records of ([\d,]+) bytes", "record size")
+    stride, = spec_number(entry, r"record i is at ROPE_BASE \+ ([\d,]+) i", "record address")
+    word_bits, word_stride = spec_number(entry, r"(\d+)-bit word at byte (\d+) i", "word place")
+    high, low = spec_number(entry, r"bits (\d+):(\d+) hold F_i", "phase step bits")
+    align_text = " ".join(hh_regmap.SPEC.read_text().split())
+    align_kb, = spec_number(align_text, r"the frequency table (\d+) KB\)", "table alignment")
+    assert stride == record_bytes and word_stride == word_bits // 8
+
+    expected = {
+        "HH_ROPE_ALIGN": align_kb * 1024,
+        "HH_ROPE_REC_BYTES": record_bytes,
+        "HH_ROPE_WORD_BYTES": word_stride,
+        "HH_ROPE_STEP_MASK": ((1 << (high - low + 1)) - 1) << low,
+    }
+    problems = []
+    for name, value in expected.items():
+        if name not in macros:
+            problems.append(f"header lacks {name}")
+        elif macros[name] != value:
+            problems.append(f"{name} is {macros[name]:#x}, the specification gives {value:#x}")
+
+    # A base below 2^32 is held in 32 bits, so a sum that the macro does not widen fails.
+    for base, index in [(0, 0), (0xBC_0000_0000, 1), (0xFFFF_F000, 255),
+                        (0xFFFF_FFFF_F000, 255)]:
+        got = record_address(tmp_path, "HH_ROPE_REC_ADDR", base, index)
+        if got != base + stride * index:
+            problems.append(f"HH_ROPE_REC_ADDR({base:#x}, {index}) is {got:#x}, "
+                            f"the specification gives {base + stride * index:#x}")
+
+    unchecked = header_block("FREQUENCY RECORD") - set(expected) - {"HH_ROPE_REC_ADDR"}
+    problems += [f"{name} is not checked against the specification" for name in sorted(unchecked)]
+    assert not problems, "\n".join(problems)
