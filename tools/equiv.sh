@@ -2,7 +2,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --kept WORK TOP NETLIST FILELIST PARAMS KEPT [--only NAME]" >&2
+  echo "usage: $0 --kept WORK TOP NETLIST FILELIST PARAMS KEPT [--only PATH|MODULE]" >&2
   echo "       $0 --module WORK TOP NETLIST_TOP NETLIST FILELIST [-G NAME=VALUE ..] [--blackbox MODULE ..]" >&2
   echo "       $0 --netlist WORK TOP NETLIST GOLDEN_NETLIST" >&2
   exit 2
@@ -60,10 +60,11 @@ if [ "$mode" = "--kept" ]; then
   count=0
   : > "$work/results.txt"
   while IFS=$'\t' read -r name source net_top params_text file; do
-    if [ -n "$only" ] && [ "$only" != "$name" ]; then
+    if [ -n "$only" ] && [ "$only" != "$name" ] && [ "$only" != "$source" ]; then
       continue
     fi
     count=$((count + 1))
+    folder=$work/$(printf '%s' "$name" | tr '/' '.' | tr -c 'A-Za-z0-9_.-' '_')
     proof_args=()
     if [ "$params_text" != "-" ]; then
       for param in $params_text; do
@@ -72,11 +73,11 @@ if [ "$mode" = "--kept" ]; then
     fi
     echo "== $name: $source against $net_top"
     result=0
-    "$script" --module "$work/${name//\//.}" "$source" "$net_top" "$work/plan/$file" "$filelist" \
+    "$script" --module "$folder" "$source" "$net_top" "$work/plan/$file" "$filelist" \
       "${proof_args[@]}" "${boxes[@]}" < /dev/null || result=$?
     [ $result -eq 0 ] || status=1
-    printf "%-16s %-12s exit %s, %s\n" "$name" "$source" "$result" \
-      "$(sed -n 's/^eqcheck exit [0-9]*, //p' "$work/${name//\//.}/usage.txt" 2>/dev/null || true)" \
+    printf "%-26s %-12s exit %s, %s\n" "$name" "$source" "$result" \
+      "$(sed -n 's/^eqcheck exit [0-9]*, //p' "$folder/usage.txt" 2>/dev/null || true)" \
       >> "$work/results.txt"
   done < "$work/plan/plan.tsv"
 

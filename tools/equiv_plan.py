@@ -134,7 +134,8 @@ def plan(args):
                     f"{path}: {child_source} has two parameter sets here, "
                     f"which the reference names apart")
             renames[child_net] = child_source
-            child_path = name if path == args.top else f"{path}/{name}"
+            plain = name[1:] if name.startswith("\\") else name
+            child_path = plain if path == args.top else f"{path}/{plain}"
             pending.append((child_path, child_net, child_source, child_params))
 
         # CANDIDATE TEXT
