@@ -223,8 +223,9 @@ PNR_NAME ?= hh_top_r1_d32
 # Synthesis keeps the borders of these modules, and each is proved apart. The
 # reset synchronizer is among them because, inside the top's own proof, the
 # checker finds no partner for its output register and would need its rule on
-# reset pulses turned off.
-PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_rope hh_score hh_wgt hh_out hh_mrg
+# reset pulses turned off. The lanes of hh_rope are kept inside it, because the
+# proof of hh_rope as a whole gave no answer within an hour.
+PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_rope hh_rope_lane hh_score hh_wgt hh_out hh_mrg
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
 PNR_FLOW_DIRS := results reports logs
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
@@ -263,15 +264,17 @@ pnr-equiv-route:
 
 # The synthesized netlist against the RTL, one kept module at a time, with the
 # kept modules below it as black boxes. make pnr-equiv-unit PNR_UNIT=u_kvf runs
-# the proof of one instance path (or of the top, by its name).
+# the proof of one instance path (u_rope/g_lane[3].u_lane below a kept module),
+# or every proof of one module by its name (hh_rope_lane, or the top). Each unit
+# has a folder of its own, so that two can run at once.
 PNR_UNIT ?= $(PNR_TOP)
 pnr-equiv-units:
 	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) \
 	  "$(PNR_PARAMS)" "$(PNR_KEEP)"
 
 pnr-equiv-unit:
-	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv_unit $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) \
-	  "$(PNR_PARAMS)" "$(PNR_KEEP)" --only $(PNR_UNIT)
+	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv_unit/$(subst /,.,$(subst [,_,$(subst ],_,$(PNR_UNIT)))) \
+	  $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) "$(PNR_PARAMS)" "$(PNR_KEEP)" --only '$(PNR_UNIT)'
 
 # Together the two prove the routed netlist equal to the RTL.
 pnr-equiv:
