@@ -148,11 +148,11 @@ seeds land within about half a percent.
 | `hh_rope` flat, 3,000 ps | 543,527 cells, worst setup slack +43 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 72 SRAM macros, 1,013,445 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +1.1 ps / +416.9 ps | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +56.2 ps / +14.4 ps | `make pnr` |
+| layout at 1 × 32 (whole engine, 72 SRAM macros, 1,011,749 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +41.5 ps / +446.1 ps | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +49.2 ps / +5.8 ps | `make pnr` |
 | routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
-| synthesized netlist against the RTL: the ten units, the reset synchronizer and the top's own logic, each alone | eleven of the twelve proofs equivalent; the proof of `hh_rope` gave no answer within its 3,600 s budget (exit 2, 640 compare points undecided), so `make pnr` fails | `make pnr` (`make pnr-equiv-units`) |
+| synthesized netlist against the RTL: the ten units, the reset synchronizer, the 16 lanes of `hh_rope` and the top's own logic, each alone | all 29 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
 
 The engine is too large to synthesize flat on our machine (a flat run went
 past 15 GB and was stopped by the kernel), so the engine run keeps
@@ -173,20 +173,21 @@ registers (a virtual clock with 450 ps of source latency), and hold keeps 50
 ps of uncertainty where setup keeps 100 ps. Hold is repaired after clock tree
 synthesis, after global routing and, by a hook of ours, once more on the
 extracted wires after detailed routing. The layout's synthesis keeps the
-borders of the units, so that each unit's netlist is proved equal to its RTL
-alone, and the routed netlist is proved equal to that synthesized netlist.
+borders of the units, and of the pair rotators inside `hh_rope`, so that
+each unit's netlist is proved equal to its RTL alone, and the routed netlist
+is proved equal to that synthesized netlist.
 `syn/pnr/README.rst` gives the reasons and the figures.
 
 ## Known issues
 
 - The layout's margins are thin and its hold repair is heavy. WC setup is
-  met by 1.1 ps, on the path from the input `axm_awready` through the enable
-  of the M port's AW slice, a port path that the RoPE logic does not touch.
-  A trial layout of the same design before the last RTL changes met it by
-  5.5 ps on the like path of `axm_wready`, and the release-1.1 layout by
-  118.0 ps, so placements move this path by tens of picoseconds. BC hold is
-  met by 14.4 ps. The clock tree's skew is 125.9 ps at WC, and hold takes
-  232,558 buffers in four repairs, about a quarter of the standard cells.
+  met by 41.5 ps, on the path from the input `axm_wready` through the load
+  enable of the M port's W slice. The layout before the RoPE lanes were kept
+  met it by 1.1 ps on the like path of `axm_awready`, and the release-1.1
+  layout by 118.0 ps, so placements move this path by tens of picoseconds.
+  BC hold is met by 5.8 ps, at the output `axm_wdata[106]`. The clock tree's
+  skew is 159.3 ps at WC, and hold takes 231,064 buffers in four repairs,
+  about a quarter of the standard cells.
   The repair after clock tree synthesis stops at its buffer limit, and the
   later repairs finish the work (`syn/pnr/README.rst`).
 - The K and V ports keep a port-mode gate in front of their registers
@@ -256,20 +257,25 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   K and 24 V returns), not a minimum per drop.
 - In the gate-level runs, 8,030 register bits that synthesis turned into
   constants start known rather than at X (2,901 before the RoPE work).
-- CI's time on a machine with two cores is estimated from its CPU time, not
-  measured, at about 66 minutes, above the half hour that CI aims at (CI
-  below). The whole run took 132 minutes of CPU time on a machine shared
-  with a layout proof, against 88 for release 1.1 on a quiet one.
+- CI's time on a machine with two cores is estimated from the CPU time of its
+  targets, not measured, at about 57 minutes, above the half hour that CI
+  aims at (CI below).
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
   `rtl/common`). A generator that comes to read a file elsewhere needs its
   folder added to the key, or a stale case could be copied.
 - Coverage runs a subset of the test list. The whole list was last measured
   from the zero state, on an earlier build.
+- The fault tests that fail a frequency or bitmap burst of a later pass alone
+  (`rope_late_errors`, `tree_late_errors`) can show only the completion code
+  and the unfaulted jobs, because the interface leaves a faulted job's
+  outputs unspecified. That only the chosen pass failed rests on the memory
+  model's count of the range's reads.
 - `kv_stall_errors` holds RREADY low for long stretches after a read error,
-  so its recovery time (about 7,700 cycles) measures the stalled job, not
-  the 2,000-cycle fault-recovery limit, and the test does not check it. The
-  limit is measured by the other fault tests of the results table.
+  so its recovery time (about 7,700 cycles) would measure the stalled job,
+  not the 2,000-cycle fault-recovery limit. The test neither prints nor
+  checks it. The limit is measured by the other fault tests of the results
+  table, which bound it (`+max_recovery`).
 - `hh_cmd`, `hh_bt`, `hh_kvf_gate`, `hh_out_row` and `hh_wgt_row` declare
   `NUM_ROWS` only because the pass record of `hh_stream.vh`, which they
   include for other records, is sized by it. No logic in them reads it, and
@@ -302,80 +308,87 @@ alone, and the routed netlist is proved equal to that synthesized netlist.
   read failed. The tie between `SCORE_TREE_LAT` and the stages of
   `hh_score_tree` is checked by an assertion in simulation, not at build time.
 
-- `make pnr` fails on the proof that the layout's synthesized netlist of
-  `hh_rope` equals its RTL. At 1 × 32 the proof ran out of its budget of
-  3,600 s (exit 2, no answer) with 640 compare points undecided, while CI
-  shared the machine for its first half. Every other proof of the layout,
-  the route proof included, is equivalent. No gate-level run rotates keys.
-  A run of that proof alone with a
-  budget of 6,000 s was started on a quieter machine and had not ended when
-  this tree was written (`make pnr-equiv-unit PNR_UNIT=u_rope`).
+- The proof of `hh_out` against its RTL took 2,980 s of its 3,600 s budget
+  in the layout run, on a machine loaded several times over, so a busier run
+  could end without an answer. The 16 lanes of `hh_rope` and the reset
+  synchronizer have no reset input and are proved from any power-up state.
+  No gate-level run rotates keys, and the routed netlist has no gate-level
+  run.
 - Rotated keys are held to the accuracy target only inside the arithmetic
   note's per-pair bound (abs(q_j) times the larger abs element of k_j's pair
   times sc at most 2^4). The case of the design review's RP-3, a BF16 key
   pair of 1.0 and 2^-20 against a query pair of 2^-20 and 2^20, lies outside
   it and errs by 0.462 of max abs(V) (`make accuracy`). The case just inside
   the bound errs by 5.4e-5.
-- The proof of the key phase covers one lane and one frequency word of
-  `hh_rope_phase` and `hh_rope_wr` at 10-bit phases. The depth table of tree
-  passes (`hh_rope_map`), the tree offset and the wiring of beats to lanes
-  are checked in simulation only, by the phase assertion of `hh_rope_chk` on
-  every lane. The phase is exact only while the keys of a pass arrive at
-  consecutive positions from the pass's first key, which holds today and is
-  asserted in simulation (`a_key_order`), not proved.
+- `hh_rope_tree` proves, on the whole of `hh_rope` at 10-bit phases, that a
+  key of a RoPE pass at d = 64 or 128 gets ((PREFIX + c_m - 1) F) mod 2^10
+  as a tree key and (p F) mod 2^10 otherwise, for one lane. Passes at d = 256
+  and the other lanes are checked in simulation only, by the phase assertion
+  of `hh_rope_chk`. The key order that the phase accumulator relies on is an
+  assumption of the proof, asserted in every simulation (`a_key_order`) but
+  not proved, and the step from the accumulator to p F is taken from the
+  proof of `hh_rope_phase` rather than proved in one model. The proof takes
+  about 10 minutes of CPU time, the longest of `make formal`.
 - Every key passes through the lanes of `hh_rope`, so tests without rotation
   already reach every line and branch of the unit. Its line and branch
   figures therefore say little about rotation, and the RoPE cover points of
   `hh_cover_chk` carry that part.
-- Frequency read faults are placed by address, so a faulted record fails
-  every pass of its job. No test faults only a later pass of a multi-pass
-  RoPE job.
-- The interface does not say what a job returns when its frequency record
-  overlaps its own output region (the same holds for queries).
+- The check that a job issues no read after its read error allows 32 cycles
+  for the error to reach the engine's read paths, a margin of the
+  testbench's, where the interface says only that no further read is issued.
+  The longest lag seen is 5 cycles. Per-token and block-scale reads and merge
+  jobs are not charged by that check.
+- The interface gives no row for a block-table, K/V page or per-token scale
+  read that meets an output or partial-state write of its own job or of a
+  later job, nor for a merge job's partial-state read that meets a later
+  job's write. The tests of reads that meet writes whose order is free accept
+  every mix of old and new beats, but the runs so far met each read region in
+  one order only, never a mix.
 - The read-out of `hh_out` now wins the merge unit's row-buffer banks over the
   writer, which shortened the pass switch of `perf_rope_d256` from 193 to 139
   cycles. During a read-out the writer gets only the banks that the intake
   leaves free, so a job's last write beat can land about ten cycles later.
-- Four proofs of mutants rest on a rule about what reads a register that the
-  mutant sets in reset (M48, M50, M58, M64), which the design keeps but no
-  proof states. M50 is proved at 12-bit phases and 6-bit positions, and M58's
+- The proofs of mutants M48, M50, M58 and M64 rest on rules about what reads
+  a register that the mutant sets in reset. Each rule is a bound assertion
+  that runs in every test (`a_depth_read_written`, `a_phase_read_written`,
+  `a_step_follows_key`, `a_bank_read_after_start`), not a proof. M50 is
+  proved at 12-bit phases and 6-bit positions, and M58's
   proof covers the phase level, with the step to the whole of `hh_rope`
   taken from the unit's structure. Under load one eqy proof (M41) once ran
   past its 600 s time-out before it passed.
-- `rope_alternate` prints a `recovery_cycles` figure that spans the job after
-  a rejected descriptor. It is not a recovery time and the test does not
-  bound it.
-- `dv/model/test_regs_header.py` compares the header's registers, fields,
-  error codes and descriptor layout with the interface, but not the
-  frequency-record constants (`HH_ROPE_ALIGN`, `HH_ROPE_REC_BYTES`,
-  `HH_ROPE_STEP_MASK`, `HH_ROPE_REC_ADDR`).
+- The coverage run takes 21 runs, each a test and a seed, picked as the
+  cheapest set that reaches every line, branch and cover point of the 43
+  runs it replaced. The set has no slack, so it is picked again
+  (`cov_report.py --pick`) whenever tests or the RTL change.
 
 ## Release
 
-This tree adds rotary position embedding applied to keys as they load, the
-second item of the later work, to every feature of release 1.1 (tree masks
-for speculative decoding) and release 1.0. It is not yet named release 1.2,
-because one check of the release does not pass: the proof that the layout's
-synthesized netlist of `hh_rope` equals its RTL gave no answer within its
-budget (Known issues). Every other check passes on the RTL of this tree.
-Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
+This tree is release 1.2. It adds rotary position embedding applied to keys
+as they load, the second item of the later work, to every feature of release
+1.1 (tree masks for speculative decoding) and release 1.0, and the VERSION
+register reads 1.2 (0x00010002). Every check of the release passes on its
+RTL. Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
 synthesized netlist leaves reset with its control outputs known and runs a
-decode job bit-exactly (`make gate`), and the layout at 1 × 32 routes every
-net with no router violation and meets setup and hold at WC and BC (`make
-pnr`). The routed netlist is proved equal to the synthesized netlist, and
-that netlist to the RTL for every unit but `hh_rope`. The VERSION register
-already reads 1.2 (0x00010002), because the RTL was frozen for synthesis and
-layout before that proof ended. No known issue is data corruption, a hang or
-a missing feature. Of the later work, block-scaled FP4 caches, soft-capping
-and ALiBi, and the backward pass are not built.
+decode job bit-exactly (`make gate`, run on this RTL with the testbench as it
+was before its counted error ranges, late-read check and alternative
+outcomes were added), and the layout at 1 × 32 routes every net with no
+router violation and meets setup and hold at WC and BC (`make pnr`). The
+routed netlist is proved equal to the synthesized netlist, and that netlist
+to the RTL unit by unit, `hh_rope` and its lanes included. No
+known issue is data corruption, a hang or a missing feature. Of the later
+work, block-scaled FP4 caches, soft-capping and ALiBi, and the backward pass
+are not built.
 
 ## CI
 
 `.ci/run` installs its packages into a virtual environment, checks the tools
 (`make tools-check`) and runs `make ci`, which runs each target in turn and
-prints its wall and CPU time. CI runs the first seed of each test
-(`CI_SEEDS_PER_TEST=1`), which for the throughput tests is the seed named in
-the results table, and each mutant's test on its first seed. `make test`
+prints its wall and CPU time. The coverage build and `make formal` need
+nothing that the other targets make, so `make ci` starts them at once in the
+background beside lint and the test runs, prints their output when they end,
+and lets `make coverage` wait for its build. CI runs the first seed of each
+test (`CI_SEEDS_PER_TEST=1`), which for the throughput tests is the seed named
+in the results table, and each mutant's test on its first seed. `make test`
 runs every seed of the list, `make ci CI_SEEDS_PER_TEST=0` does so in CI's
 order, and `make soak` runs the seeded tests on new seeds. Each simulation
 builds and runs on one thread, because the runner fills the cores with runs.
@@ -383,29 +396,17 @@ builds and runs on one thread, because the runner fills the cores with runs.
 Every simulation of one top and file set shares one build of the simulator,
 and the runs whose cases are written by the model share those cases through a
 store keyed on the generator's inputs, so coverage and the mutants copy the
-cases that `make test` wrote. The longest runs start first.
+cases that `make test` wrote. The longest runs start first. The coverage
+build compiles its evaluation code at -Og, which takes 40 % less compile CPU
+than -O1 for runs a fifth longer, and `make coverage` runs the 21 test and
+seed runs of `dv/coverage/README.rst`. `make formal` runs each task of a
+proof file on its own, longest first.
 
-In a clean clone with an empty HOME on the eight-core machine of our
-development, `.ci/run` passed on this tree before its last document changes
-in 32.0 minutes of wall time (the installs were already in the package
-cache) and 132 minutes of CPU time. The machine was not quiet: a proof of
-the layout's equivalence ran on four threads beside it for the whole run.
-
-| target | wall time | CPU time |
-| --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.8 minutes | 1.8 minutes |
-| `make test` (136 runs) | 10.8 minutes | 64.2 minutes |
-| `make accuracy` | 2.7 minutes | 10.4 minutes |
-| `make coverage` (Verilator build and 43 runs) | 6.9 minutes | 26.7 minutes |
-| `make formal` | 4.6 minutes | 9.4 minutes |
-| `make mutants` | 4.9 minutes | 18.7 minutes |
-
-Release 1.1 took 18.2 minutes and 88 minutes of CPU time on the quiet
-machine. The RoPE work added 28 test runs, six coverage runs, 16 mutant rows
-and three proofs, and the phase check of every lane costs about a fifth more
-CPU time on the RoPE tests. A machine with two cores should take about 66
-minutes, half the CPU time, inside CI's limit of 120 minutes but above the
-half hour that CI aims at, and that was not measured. The coverage build
-compiles its evaluation code at -O1, because its runs took seven times as
-long at -O0, and at -O2 the compile of one of its files took seven times as
-long as at -O1.
+Measured by target, in CPU time on the eight-core machine of our development
+while it was shared with a layout run and other work (so wall times mean
+little), the coverage build fell from 823 s to 342 s, the coverage runs from
+773 s to 302 s, and the phase check of `hh_rope_chk` from 21.1 s to 12.0 s on
+`perf_rope_stream`. The new tree-phase proof adds about 600 s to `make
+formal`. A clean-clone run of `.ci/run` on this tree was not measured, so its
+time on a machine with two cores is estimated from the CPU time of the
+targets, at about 57 minutes.
