@@ -58,8 +58,8 @@ localparam [M_ID_W-1:0] M_ID_KVF = 3'd4;
 // FRONT END
 localparam PREFETCH_DEPTH = 64;  // checked pages between hh_bt and hh_kvf
 localparam ROB_BEATS = 512;  // reorder-buffer beats per K/V port
-localparam SRING_BEATS = 128;  // per-token scale beats per ring, eight tokens each
-localparam SRING_ADDR_W = 7;
+localparam SRING_BEATS = 256;  // scale beats per ring, 32 / B tokens of FP4 block scales
+localparam SRING_ADDR_W = 8;
 localparam REC_FIFO_DEPTH = 4;  // row-group records per consumer
 localparam QUIET_CYCLES = 4096;  // post-reset interval with every response dropped
 
@@ -75,6 +75,13 @@ localparam DTYPE_W = 2;
 localparam [DTYPE_W-1:0] DTYPE_BF16 = 2'd0;
 localparam [DTYPE_W-1:0] DTYPE_FP8 = 2'd1;  // E4M3, no infinity
 localparam [DTYPE_W-1:0] DTYPE_INT8 = 2'd2;
+localparam [DTYPE_W-1:0] DTYPE_FP4 = 2'd3;  // E2M1, two to a byte, with block scales
+
+// FP4 BLOCK FORMATS
+localparam BFMT_W = 2;
+localparam [BFMT_W-1:0] BFMT_MX = 2'd0;  // 32 elements, E8M0 scale
+localparam [BFMT_W-1:0] BFMT_NV = 2'd1;  // 16 elements, E4M3 scale
+localparam BSCALE_W = 64;  // block scales of one chunk, MX 4 bytes, NV 8 bytes
 
 // SCALE MODES
 localparam SMODE_W = 2;

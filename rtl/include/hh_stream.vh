@@ -11,6 +11,7 @@
 // own QPOS. J_MADDR is the tree-mask record, MASK_BASE + 512 x TREE_INDEX, and
 // J_TSIZE is 0 outside tree jobs. J_RADDR is the frequency record, ROPE_BASE +
 // 1024 x ROPE_INDEX, and J_RMODE, J_RDIM and J_RADDR are 0 outside RoPE jobs.
+// J_BFMT is the block format of an FP4 job and 0 for every other cache type.
 localparam J_TAG_LSB = 0;
 localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
 localparam J_TYPE_LSB = J_REJECT_BIT + 1;
@@ -39,7 +40,8 @@ localparam J_MADDR_LSB = J_TSIZE_LSB + TSIZE_W;
 localparam J_RMODE_LSB = J_MADDR_LSB + ADDR_W;
 localparam J_RDIM_LSB = J_RMODE_LSB + RMODE_W;
 localparam J_RADDR_LSB = J_RDIM_LSB + RDIM_W;
-localparam JOB_W = J_RADDR_LSB + ADDR_W;
+localparam J_BFMT_LSB = J_RADDR_LSB + ADDR_W;
+localparam JOB_W = J_BFMT_LSB + BFMT_W;
 
 // WALK REQUEST (hh_seq to hh_bt)
 // W_EMPTY asks for START and END with no page between them. KIND_JOB_END waits
@@ -116,7 +118,11 @@ localparam R_MLEN_W = 4;
 localparam R_RMODE_LSB = R_MLEN_LSB + R_MLEN_W;
 localparam R_RDIM_LSB = R_RMODE_LSB + RMODE_W;
 localparam R_RADDR_LSB = R_RDIM_LSB + RDIM_W;
-localparam REC_W = R_RADDR_LSB + ADDR_W;
+// FP4 pass: R_BFMT is the block format, 0 for every other cache type. An FP4 chunk
+// reaches hh_deq with element i's code in bits [16i+3:16i] of the chunk, and byte b
+// of its block-scale word scales elements b x 32 (MX) or b x 16 (NV) onward.
+localparam R_BFMT_LSB = R_RADDR_LSB + ADDR_W;
+localparam REC_W = R_BFMT_LSB + BFMT_W;
 
 // PARTIAL-STATE RECORD
 localparam PSH_S_LSB = 0;
