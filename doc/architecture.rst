@@ -4,7 +4,7 @@ Architecture
 Hollyhock-ATTN streams the paged key-value cache of one sequence past eight
 query rows and keeps, for every row, a FLASH-D state that needs no running
 maximum and no divider. One key enters the datapath per cycle at head
-dimension 128 with an FP8 or INT8 cache. The engine runs on one clock at
+dimension 128 with an FP8, INT8 or FP4 cache. The engine runs on one clock at
 333 MHz with one active-low asynchronous reset, released synchronously by
 ``hh_rst_sync``.
 
@@ -39,9 +39,10 @@ hh_seq       jobs into passes, per-row key bounds, addresses, walk requests,
 hh_bt        block-table reads, pool bounds check, prefetch buffer of
              checked pages
 hh_kvf       burst planning and issue on K and V, ID allocation, reorder
-             buffers, per-token scales, key assembly, entry gate, V delay
+             buffers, per-token and block scales, key assembly, entry gate,
+             V delay
 hh_deq       query load, scale tables, loads of the rotation banks, element
-             decode, scale products, non-finite detection
+             decode, block-scale fold, scale products, non-finite detection
 hh_rope      frequency and depth banks, key phases, pair rotators, path
              mux
 hh_score     query banks, dot-product array, score scaling, saturation,
@@ -111,7 +112,7 @@ The datapath from the entry gate in ``hh_kvf`` to ``hh_out`` has no
 backpressure. The gate lets a pass in when three conditions hold:
 
 - Every K and V beat of the next key is resident in the reorder buffers, and
-  with per-token scales its K and V scales are too.
+  with per-token scales or an FP4 cache its K and V scales are too.
 - The pass's queries are loaded. ``hh_deq`` pulses ``deq_q_loaded`` once for
   every pass record it has handled, in pass order, and the gate takes one
   such credit at each START it emits.
@@ -124,14 +125,16 @@ Key timing
 
 A key of head dimension d is ``ceil(d / DOT_WIDTH)`` chunks. The key period
 is the larger of the chunk count and the beats per key on one port: 1 cycle
-at d = 64 or 128 with FP8 or INT8, 2 at d = 128 with BF16 and at d = 256 with
-FP8 or INT8, and 4 at d = 256 with BF16. The gate never emits keys closer than
+at d = 64 or 128 with FP8, INT8 or FP4, 2 at d = 128 with BF16 and at
+d = 256 with FP8, INT8 or FP4, and 4 at d = 256 with BF16. The gate never emits keys closer than
 the period. Chunks of one key leave ``hh_kvf`` with ``kvf_k_chunk`` 0 then 1,
 and ``kvf_k_last`` marks the last. A chunk holds its elements in memory order,
 little-endian: BF16 element i in bits [16 i + 15 : 16 i], FP8 and INT8
 element i in bits [8 i + 7 : 8 i]. With 8-bit elements the upper half of the
 chunk is zero. At d = 64 the elements past 64 are zero and ``hh_score`` does
-not use them.
+not use them. An FP4 chunk holds element i's code in bits [16 i + 3 : 16 i],
+in the lane of a BF16 element, and ``hh_deq`` ignores the other bits of each
+lane.
 
 The V chunks of a key leave ``hh_kvf`` on consecutive cycles starting exactly
 ``V_DELAY`` cycles after the key's last K chunk. Every unit holds its own
@@ -141,6 +144,63 @@ latency from ``hh_pipe.vh`` exactly, so the key's weight item reaches
 
 The substream count S is 4 divided by the chunk count. Key i of a pass goes to
 substream i mod S, counted by ``hh_wgt`` from the pass's START.
+
+FP4 caches
+----------
+
+An FP4 key is half the bytes of an FP8 key, so its key period is that of
+FP8. ``hh_kvf`` assembles the chunks of FP4 keys from the reorder buffer
+beat as follows:
+
+===== ============= ======================= ==================================
+d     keys per beat key k of a beat         chunks
+===== ============= ======================= ==================================
+64    4             bytes 32 k to 32 k + 31 one, elements 64 to 127 zero
+128   2             bytes 64 k to 64 k + 63 one
+256   1             the whole beat          chunk 0 from bytes 0 to 63,
+                                            chunk 1 from bytes 64 to 127
+===== ============= ======================= ==================================
+
+A pass may start at any key of a beat, so at any quarter of a beat at
+d = 64 and at either half at d = 128, and it may end at any key too. The
+beats of a page are still read from the one that holds the pass's first key
+to the one that holds its last.
+
+Beside each K or V chunk the gate hands ``hh_deq`` the block scales of that
+chunk in a word of ``BSCALE_W`` (64) bits, where it hands the FP32 scale of
+a per-token job. Byte b of the word is the scale of the block that starts at
+element 32 b (MX) or 16 b (NV) of the chunk. A chunk uses bytes 0 to 3 with
+MX and 0 to 7 with NV, and half of them at d = 64. At d = 256 chunk 0 takes
+the token's blocks 0 to 3 (MX) or 0 to 7 (NV) and chunk 1 the rest.
+``hh_deq`` ignores the bytes that a chunk does not use.
+
+``hh_deq`` decodes each element and folds its block scale into it exactly,
+as the arithmetic specification defines, so the element leaves in the
+decoded-element format and no unit behind ``hh_deq`` sees a block. The
+decoded exponent then lies from −128 to 129, which the 9 bits of
+``DEC_EXP_W`` hold, and ``hh_rope``, ``hh_score`` and ``hh_out`` take that
+range with no other change. ``hh_deq`` also flags the key's K or V when a
+block scale is non-finite or a folded element reaches 2^128. The per-key
+scale is the KV head's FP32 scale in scale mode 1 and 1.0 in mode 0.
+
+The block scales of a page and KV head are one run of PS × B bytes in each
+scale array, read through the scale rings like per-token scales, in bursts
+of at most 256 bytes that never cross 4 KB. A ring beat holds the scales of
+32 / B tokens, so the 256-beat rings hold the following lead:
+
+============ === ====================== ==============================
+format, d    B   tokens in a ring       cycles of keys in a ring
+============ === ====================== ==============================
+MX, 64       2   4,096                  4,096
+MX, 128      4   2,048                  2,048
+NV, 64       4   2,048                  2,048
+MX, 256      8   1,024                  2,048
+NV, 128      8   1,024                  1,024
+NV, 256      16  512                    1,024
+============ === ====================== ==============================
+
+NV at d = 128 moves 16 scale bytes per key on the 32-byte M port, half of
+its bandwidth, beside the queries and outputs of the job.
 
 Query banks
 -----------
@@ -428,19 +488,22 @@ The latency samples of the early hand-back take both the AR handshake and the
 returning beat from the port's registers, each one cycle late, so they measure
 the latency of the bus.
 
-Per-token scales have two rings of their own, K and V, of 128 beats each in
-two ``fakeram7_64x256`` macros. A beat holds the FP32 scales of eight tokens.
-A page reserves its run of beats in both rings together with its first burst,
-and ``hh_kvf`` reads the K run and then the V run over the M port, so its
-scale reads can run up to 1,024 tokens ahead of the gate. A ring beat is freed
-when the gate's three-beat prefetch reads it.
+Per-token scales have two rings of their own, K and V, of 256 beats
+(``SRING_BEATS``) each in four ``fakeram7_64x256`` macros. A beat holds the
+FP32 scales of eight tokens, or the block scales of 32 / B tokens of an FP4
+job. A page reserves its run of beats in both rings together with its first
+burst, and ``hh_kvf`` reads the K run and then the V run over the M port, so
+its scale reads can run up to 2,048 tokens ahead of the gate with FP32
+scales. A ring beat is freed when the gate's three-beat prefetch reads it.
+Everything that keys on per-token scales (the ring reservation, the scale
+reads and the gate's wait for scales) keys on "FP4 or scale mode 2".
 
 M port
 ------
 
 ``hh_mport`` serves five clients with fixed IDs (``M_ID_*``): ``hh_cmd``
 (descriptors and completions), ``hh_bt``, ``hh_deq``, ``hh_mrg`` (partial
-states and outputs) and ``hh_kvf`` (per-token scales). A client reserves room
+states and outputs) and ``hh_kvf`` (per-token and block scales). A client reserves room
 for the whole burst before it raises ARVALID, so R beats are delivered
 without a ready. A writer raises AWVALID only with the whole burst's data at
 hand and keeps W to that burst until WLAST. Write responses are delivered

@@ -83,11 +83,35 @@ Element decode
   FP8 E4M3   {e ≠ 0, m[2:0]} (4 bits)              max(e, 1) − 10
   INT8       abs(x) (8 bits, 128 for −128)         0
   BF16       {e ≠ 0, m[6:0]} (8 bits)              max(e, 1) − 134
+  FP4 E2M1   {e ≠ 0, m[0]} (2 bits)                max(e, 1) − 2
   ========== ===================================== ===========================
 
   A query element decodes as BF16. Subnormal BF16 and FP8 values keep their
   exact value. A non-finite code (BF16 exponent 255, FP8 S.1111.111) decodes
   by the same formula, and the element is flagged (see "Non-finite values").
+  The sixteen FP4 codes give ±{0, 0.5, 1, 1.5, 2, 3, 4, 6} and none is
+  non-finite.
+
+Block-scale fold
+  An FP4 element leaves ``hh_deq`` with its block scale folded in exactly, in
+  the same decoded-element format, so no unit behind it sees a block. With
+  the element decoded as (s, mag, exp) by the table above:
+
+  ====== =========================== ==================== ====================
+  format sign                        mag                  exp
+  ====== =========================== ==================== ====================
+  MX     s                           mag                  exp + e_s − 127
+  NV     s XOR s_s                   mag · m_s            exp + x_s
+  ====== =========================== ==================== ====================
+
+  e_s is the E8M0 scale code (0 to 255). (s_s, m_s, x_s) is the NV scale
+  decoded as an FP8 E4M3 element, so m_s has 4 bits and mag · m_s is at
+  most 45. A zero NV scale therefore gives a zero element, whatever the
+  element's code, and the sign of the scale applies to its whole block. The
+  exponent lies from −128 to 129 with MX (e_s = 255 included, which gives
+  129 with the elements ±{4, 6}) and from −10 to 6 with NV, so the
+  decoded-element format (8-bit magnitude, 9-bit exponent) holds both. The
+  value of a folded element is the element times its block scale, exactly.
 
 Key element
   The products take each key element as it leaves ``hh_rope``: sign, a
@@ -101,7 +125,10 @@ Products
   sq_j XOR sk_j, magnitude pm_j = mag(q_j) · mag(k_j) and exponent
   pe_j = exp(q_j) + exp(k_j). It is exact. pm_j is below 2^24, because the
   query magnitude has 8 bits and the key magnitude up to 16. In a job without
-  RoPE the key magnitude has 8 bits and pm_j is below 2^16.
+  RoPE the key magnitude has 8 bits and pm_j is below 2^16. Query exponents
+  lie from −133 to 121 and key exponents from −147 to 129 (−133 to 129
+  without RoPE, where FP4 MX elements reach 129), so pe_j lies from −280
+  to 250.
 
 Chunk sum
   A chunk is the first min(d, 128) elements of a key (d = 64 or 128), or
@@ -127,7 +154,9 @@ Dot product
 Score scale
   The combined scale of a key is sc = R32(SM_SCALE · k_scale), where k_scale
   is the K scale of the key's KV head (scale mode 1) or of its token (mode 2),
-  and 1.0 for a BF16 cache (mode 0). The score is s = R32(dot · sc). Scores of
+  and 1.0 in mode 0 (a BF16 cache, or an FP4 cache with block scales alone).
+  The block scales of an FP4 key are already in its elements and never enter
+  sc. The score is s = R32(dot · sc). Scores of
   finite inputs therefore saturate at ±FP32_MAX and are never infinite. A row
   whose key is masked still gets a score, and the weight unit ignores it.
 
@@ -233,9 +262,9 @@ Rotated element
   - exponent T − 14
 
   A magnitude of 0 leaves as sign 0 and exponent 0, so a zero pair stays
-  zero. T lies from −133 to 128 (the largest BF16 code, exponent 255, gives
-  121 + 7), and the exponent from −147 to 114, inside the 10 bits of
-  ``KEY_EXP_W``.
+  zero. T lies from −133 to 130 (an FP4 MX element at exponent 129 with a
+  2-bit magnitude gives 130, and the largest BF16 code 121 + 7), and the
+  exponent from −147 to 116, inside the 10 bits of ``KEY_EXP_W``.
 
 Elements past R
   Elements R to d − 1 of a RoPE job, and every element of a job without
@@ -372,8 +401,9 @@ Output update
 -------------
 
 The state o of a row and substream is d FP32 words. V elements are decoded
-exactly (v, as for K), and v_scale is the V scale of the key (per head or per
-token) or 1.0 for a BF16 cache. For every row, ``hh_out`` forms the FP32
+exactly (v, as for K, with the block scale folded in for FP4), and v_scale is
+the V scale of the key (per head or per token), or 1.0 in scale mode 0 (BF16,
+or FP4 with block scales alone). For every row, ``hh_out`` forms the FP32
 product c = R32(w · v_scale) once per key. Every word of the row's substream
 then changes as follows, each with one rounding:
 
@@ -389,6 +419,10 @@ COPY        o[sub] = o[sub_b]
 =========== ==================================================================
 
 The products inside UPDATE and MERGE are exact and only the sum is rounded.
+The V element of a key whose V is not flagged is below 2^128, and at least
+2^−133 when it is not zero, so v · c and v · v_scale lie between 2^−259 and
+2^256 and are exact before R32, FP4 elements with their block scales
+included.
 
 Merging two states
 ------------------
@@ -485,7 +519,17 @@ Non-finite values
 
 ``hh_deq`` flags a key when one of its K elements, its per-token K scale or its
 KV head's K scale is non-finite, and flags a row when one of its query elements
-or SM_SCALE is non-finite. A row is poisoned when its attend bit is set on a
+or SM_SCALE is non-finite. An FP4 key is flagged on its K side, and its V side
+likewise, when one of these holds for any block of the key:
+
+- the block scale is non-finite, that is an MX code of 255 or an NV code of
+  S.1111.111, whatever the elements of the block hold
+- a folded element has a magnitude of 2^128 or more, that is mag · 2^exp ≥
+  2^128 after the fold (MX codes 253 and 254 with the elements ±{4, 6} and
+  ±{2, 3, 4, 6}; NV never reaches it)
+
+A folded element just below 2^128, such as 3 · 2^126 at MX code 253, is
+finite and takes part as any other element. A row is poisoned when its attend bit is set on a
 key that is flagged, or on any key while the row itself is flagged. The V side
 is checked by ``hh_out``: a row whose attend bit is set on a key whose V
 element or V scale is non-finite is poisoned too. A masked key never poisons a
@@ -504,6 +548,10 @@ the tables are those that ``scripts/gen_pwl_tables.py`` prints.
 - Dot product. Each truncated product loses less than 2^(E − 16), so a chunk
   loses less than 2^(E − 9), which is at most 2^−16 of its largest product
   when the query is normal. R32 adds 2^−24 relative.
+- Block scales. The fold of an FP4 block scale is exact, so an FP4 cache adds
+  no error of its own. The references take element × block scale × per-head
+  scale, which are exactly the values that the products and the output
+  update use.
 - Rotation. A rotated element differs from the float64 rotation of the same
   decoded pair at the angle 2π φ / 2^48 by less than 2^−13.1 of the larger
   abs element M of its pair. That is the sum of three bounds: the
@@ -588,6 +636,9 @@ random data lands well below 2^−12, inside the following domain:
   at most 2^4 for every rotated element j, so that the rotation moves a
   product by less than 2^−9.1 of a score unit (see "Rotation" above)
 - V scales of at least 2^−97 (see "Output update" above)
+- for every cache type, the sum of abs(q_j k_j) over each chunk below 2^127,
+  with k_j the key element as the products take it (an FP4 element with its
+  block scale), so that no chunk value saturates before sc is applied
 
 The figures do not hold outside it, and the loss there is not bounded by the
 target. Two cases show it. In the first (d = 128, BF16, SM_SCALE 1.0),
@@ -598,6 +649,17 @@ error of 2^−4.0. In the second, two scores near 2^17 that differ by 0.00769
 round to the same FP32 value, an error of 2^−8.0. Both are limits of the
 specification, not faults of the implementation, and the reference model
 gives the same two scores (+0, and two equal values of 131,072).
+
+A third case lies outside the chunk condition. At d = 128 with an FP4 MX
+cache in scale mode 1, a per-head K scale of 2^−118 and SM_SCALE 2^−4 give
+sc = 2^−122. Every query element is 2.0, key A holds +6 and key B +4 in every
+element, all block scales are 2^118, and V is +1 for key A and −1 for key B.
+The chunk sums 1.5 · 2^128 and 2^128 both saturate to FP32_MAX before sc, so
+both scores are R32(FP32_MAX · 2^−122), just below 64, where the exact ones
+are 96 and 64, and the output is about 0 where float64 gives +1. A BF16 chunk
+whose products reach 2^128 under a small SM_SCALE behaves the same. With
+block scales of 2^116 and a per-head K scale of 2^−116 the sums are
+1.5 · 2^126 and 2^126, inside the condition, and the scores are exact.
 
 ``make accuracy`` runs the reference model's accuracy sweep against these
 criteria, and the README lists its figures.

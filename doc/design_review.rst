@@ -10,7 +10,9 @@ F-2 while the ring registers were specified in full, and F-3 and F-4 by the
 layout. The tree-mask extension was reviewed before design work by a reader
 of the requirements, the plan and our interface specification (TM-1 and
 TM-2), and the key-rotation extension by a reader of the requirements, the
-plan and our interface, architecture and arithmetic notes (RP-1 to RP-3).
+plan and our interface, architecture and arithmetic notes (RP-1 to RP-3),
+and the block-scaled FP4 extension by a reader of the requirements, the plan
+and the same three notes (FP-1 to FP-3).
 Each row gives the failing case, its severity, the fix or the reason
 for none, and the test or run that covers it. The status column says whether that test
 exists and passes in the current tree; the known-issues list in the README
@@ -412,3 +414,54 @@ carries every row that is not yet covered.
      - passes inside the bound (5.39e-5 of the largest abs(V)). Outside it
        the error is 0.462 (output -0.000002 against -0.462 in float64), a
        known issue in the README.
+   * - FP-1
+     - Decode, d = 128, MX, scale mode 1 with a per-head K scale of 2^-118,
+       SM_SCALE 2^-4 (sc = 2^-122). Every query element 2.0, key A all +6,
+       key B all +4, block scales 2^118, V = +1 and -1. The true scores are
+       96 and 64 and the output about +1, but the chunk sums 1.5 · 2^128 and
+       2^128 saturate to FP32_MAX before sc, both scores come out just below
+       64 and the output is about 0. Every stated domain condition holds. A
+       BF16 chunk whose products reach 2^128 under a small SM_SCALE does the
+       same.
+     - medium
+     - The arithmetic note's accuracy domain gains, for every cache type,
+       the condition that each chunk's sum of abs(q_j k_j) stays below
+       2^127. Behaviour outside it stays defined by R32, and the case is
+       listed there.
+     - ``make accuracy``, FP4 part (this case reported outside the domain,
+       and the same keys at block scales of 2^116 just inside it, held to
+       the target), and ``fp4_saturate`` (the saturated scores bit-exact
+       against the model)
+     - passes inside the condition (2.5e-14 of the largest abs(V)).
+       Outside it the error is 1.0 (output -0.000002 against 1.0 in
+       float64), a known issue in the README.
+   * - FP-2
+     - Decode, length 2, MX, scale mode 0, equal scores. V of key 0 is +6 at
+       E8M0 code 254 (3 · 2^128), V of key 1 is -4 at 254 (-2^129). The two
+       substreams take +FP32_MAX and -FP32_MAX and merge to about 0, where
+       the true output is 2^127, and nothing is flagged. The decoded
+       exponent also reaches 129, past the plan's range of -128 to 128.
+     - medium
+     - A folded FP4 element of magnitude 2^128 or more flags its key or
+       value as non-finite, as a BF16 infinity does, and poisons exactly
+       the rows that attend it. The decoded exponent range is -128 to 129.
+     - ``fp4_scale_edges`` (E8M0 codes 0, 1, 127, 253, 254 and 255 and E4M3
+       scales zero, subnormal, largest, negative and NaN, in K and in V,
+       with every element value at codes 253 and 254, bit-exact against the
+       model, whose poisoned rows the generator checks against the rows
+       that attend the flagged keys)
+     - passes
+   * - FP-3
+     - SCALE_STRIDE left at 0, FP4 NV, d = 128, scale mode 1, PS = 64.
+       Check 15 covers per-token scales only, so the job is accepted and
+       every page reads the same block-scale bytes. A small nonzero stride
+       overlaps neighbouring pages.
+     - low
+     - Check 15 applies to every FP4 job whatever its scale mode, and the
+       ring reservation, the scale reads and the gate's wait for scales key
+       on "FP4 or scale mode 2".
+     - ``fp4_malformed`` (check 15 one token past its bound for FP4 in
+       modes 0 and 1, and with SCALE_STRIDE 0, alone and behind an earlier
+       failing check, with no read but descriptor fetches) and
+       ``fp4_parse_edges`` (the same jobs at the bound, accepted)
+     - passes

@@ -59,7 +59,8 @@ M      0 descriptors and completions,         any number per ID, in order per
        1 block tables, 2 queries, scale       ID as AXI requires
        tables, tree-mask records and
        frequency records, 3 partial states
-       and outputs, 4 per-token scales
+       and outputs, 4 per-token and
+       block scales
 ====== ====================================== =================================
 
 The engine keeps RREADY high on the K and V ports except while its reorder
@@ -250,12 +251,14 @@ A descriptor is 64 bytes, little-endian, read as two 32-byte beats.
 word   bits    field        meaning
 ====== ======= ============ ==================================================
 0      3:0     OPCODE       1 decode, 2 prefill, 3 partition, 4 merge
-0      5:4     DTYPE        cache element type: 0 BF16, 1 FP8 E4M3, 2 INT8
+0      5:4     DTYPE        cache element type: 0 BF16, 1 FP8 E4M3, 2 INT8,
+                            3 FP4 E2M1
 0      7:6     SCALE_MODE   0 none, 1 per KV head, 2 per token
 0      9:8     HEAD_DIM     0 d = 64, 1 d = 128, 2 d = 256
 0      11:10   PAGE_SIZE    0 16, 1 32, 2 64 tokens
 0      12      FENCE        start only after every earlier job has completed
-0      15:13   reserved     zero
+0      14:13   BLOCK_FMT    FP4 block format: 0 MX, 1 NV
+0      15      reserved     zero
 0      19:16   GROUP        G, query heads per KV head, 1 to 8
 0      23:20   TOKENS       T, query tokens, 1 to floor(8 / G)
 0      30:24   KV_HEADS     KV heads of the job, 1 to 64
@@ -296,9 +299,9 @@ prefill     all but the partition fields
 partition   all but QPOS and TREE_INDEX, T = 1, or all fields for a tree job
 merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
             OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE, ROPE_MODE. DTYPE,
-            SCALE_MODE, PAGE_SIZE, LENGTH, QPOS, WINDOW, PART_PAGES, SM_SCALE,
-            KV_FIRST, TREE_INDEX, ROPE_DIM, ROPE_INDEX, Q_ADDR and BT_ADDR are
-            ignored and not checked.
+            BLOCK_FMT, SCALE_MODE, PAGE_SIZE, LENGTH, QPOS, WINDOW, PART_PAGES,
+            SM_SCALE, KV_FIRST, TREE_INDEX, ROPE_DIM, ROPE_INDEX, Q_ADDR and
+            BT_ADDR are ignored and not checked.
 =========== ====================================================================
 
 A tree job is a prefill or partition job with TREE_SIZE not 0. TREE_INDEX is
@@ -308,6 +311,9 @@ A RoPE job is a decode, prefill or partition job with ROPE_MODE 1 or 2, tree
 jobs included. ROPE_DIM and ROPE_INDEX are used only by a RoPE job and are
 otherwise ignored and not checked. A merge job reads no key, so its ROPE_MODE
 must be 0.
+
+An FP4 job is a decode, prefill or partition job with DTYPE 3. BLOCK_FMT is
+used only by an FP4 job and is otherwise ignored and not checked.
 
 AUX_ADDR of a decode, prefill or partition job is used only with SCALE_MODE 1.
 Otherwise it is ignored and not checked.
@@ -327,9 +333,9 @@ order.
 sub  name                the descriptor is rejected when
 ==== =================== ========================================================
 1    OPCODE              OPCODE is not 1 to 4
-2    DTYPE               DTYPE is 3
+2    DTYPE               DTYPE is 3 and BLOCK_FMT is 2 or 3
 3    SCALE_MODE          SCALE_MODE is 3, or BF16 with a mode other than 0, or
-                         FP8 or INT8 with mode 0
+                         FP8 or INT8 with mode 0, or FP4 with mode 2
 4    HEAD_DIM            HEAD_DIM is 3
 5    PAGE_SIZE           PAGE_SIZE is 3
 6    GROUP               GROUP is 0 or above 8
@@ -353,7 +359,9 @@ sub  name                the descriptor is rejected when
 14   SLICE_STRIDE        (KV_FIRST + KV_HEADS) x page size x d x element bytes
                          is above PAGE_STRIDE
 15   SCALE_STRIDE        per-token scales: (KV_FIRST + KV_HEADS) x page size x 4
-                         is above SCALE_STRIDE
+                         is above SCALE_STRIDE; FP4, in either scale mode:
+                         (KV_FIRST + KV_HEADS) x page size x B is above
+                         SCALE_STRIDE
 16   RESERVED            a reserved bit is set
 17   TREE_SIZE           TREE_SIZE is above 64
 18   TREE_JOB            TREE_SIZE is not 0 on a decode or merge job
@@ -371,8 +379,12 @@ sub  name                the descriptor is rejected when
                          2^48
 ==== =================== ========================================================
 
-Element bytes are 2 for BF16 and 1 for FP8 and INT8. Checks 14 and 15 do not
-apply to merge jobs. A check on an ignored field is skipped.
+Element bytes are 2 for BF16, 1 for FP8 and INT8, and 1 / 2 for FP4. B is the
+number of block-scale bytes of a token, d / 32 with MX and d / 16 with NV (see
+Block scales). Checks 14 and 15 do not apply to merge jobs. A check on an
+ignored field is skipped. Check 15 holds for every FP4 job, so an FP4 job with
+SCALE_STRIDE 0 is rejected, and no two pages or KV heads share block-scale
+bytes.
 
 Checks 24 and 26 apply only to RoPE jobs. A merge job with ROPE_MODE 1 or 2
 therefore fails check 25 whatever its ROPE_DIM and ROPE_INDEX hold. The sum of
@@ -421,8 +433,10 @@ code name             cause
 0x02 DESC_READ        the descriptor read was answered SLVERR or DECERR
 0x03 BT_OUT_OF_POOL   a block-table entry the job needs is at or above POOL_PAGES
 0x04 BT_READ          a block-table read was answered with an error
-0x05 K_READ           a K page or K scale read was answered with an error
-0x06 V_READ           a V page or V scale read was answered with an error
+0x05 K_READ           a K page, K per-token scale or K block-scale read was
+                      answered with an error
+0x06 V_READ           a V page, V per-token scale or V block-scale read was
+                      answered with an error
 0x07 Q_READ           a query or scale-table read was answered with an error
 0x08 PS_READ          a merge job's partial-state read was answered with an error
 0x09 OUT_WRITE        an output or partial-state write was answered with an error
@@ -447,7 +461,10 @@ K and V pages
   POOL_BASE + p x PAGE_STRIDE. It holds one slice per KV head, and the slice of
   absolute KV head h starts at h x SLICE bytes into the page, where
   SLICE = PS x d x element bytes. Token t of the slice starts at t x d x
-  element bytes into it, elements in order, little-endian.
+  element bytes into it, elements in order, little-endian. An FP4 token holds
+  two elements per byte: element 2 i in bits 3:0 of byte i and element 2 i + 1
+  in bits 7:4. An FP4 key is 32, 64 or 128 bytes at d = 64, 128 and 256, so a
+  128-byte beat holds four, two or one keys.
 
 Per-token scales
   With SCALE_MODE 2 every token of every KV head has one FP32 K scale and one
@@ -457,6 +474,18 @@ Per-token scales
   power of two in size and aligned to it. A slice of up to 4 KB is read in one
   burst and a larger one in 4 KB bursts. The scale run of one page and KV head
   (PS x 4 bytes) never crosses 4 KB, because SCALE_STRIDE is a multiple of 256.
+
+Block scales
+  An FP4 job takes its block scales from the same arrays, in every scale mode.
+  Each token of each KV head has B bytes of K scales and B of V scales, one
+  per block of its elements: B = d / 32 with MX, whose block b holds elements
+  32 b to 32 b + 31 and has an E8M0 scale, and B = d / 16 with NV, whose block
+  b holds elements 16 b to 16 b + 15 and has an FP8 E4M3 scale. B is 2 to 16.
+  The K scale of block b of page p, KV head h, token t is the byte at
+  KSCALE_BASE + p x SCALE_STRIDE + (h x PS + t) x B + b, and the V scale
+  likewise from VSCALE_BASE. The run of one page and KV head is PS x B bytes
+  (32 bytes to 1 KB), begins on a 32-byte boundary and may cross a 4 KB
+  boundary.
 
 Per-head scales
   With SCALE_MODE 1 the table at AUX_ADDR holds one pair per absolute KV head
@@ -553,18 +582,22 @@ whatever its rows' own lower bounds and bitmaps name.
 
 The engine reads the pages of a pass entry by entry. A block-table entry is
 needed when its page holds a key of at least one active row of the pass, and
-the KV head's slice of that page, with its per-token scales, is read once for
-every needed entry. A page that one job's block table names in two entries is
-therefore read twice, once for the tokens of each entry, because the engine
-does not compare entries. Otherwise every page a job needs is read once per
+the KV head's slice of that page, with its per-token or block scales, is read
+once for every needed entry. A page that one job's block table names in two
+entries is therefore read twice, once for the tokens of each entry, because
+the engine does not compare entries. Otherwise every page a job needs is read once per
 job. The engine reads no page or scale that no row needs.
 
 Of a needed page the engine reads the 128-byte beats of the slice that hold
 the pass's keys in that page, from the first to the last, and the 32-byte
-beats of the per-token scales that hold their scales. Such a beat can carry a
-token that the pass does not need (at d = 64 with one-byte elements a beat
-holds two tokens, and a scale beat holds eight), and a read error on any beat
-that is read ends the job with its code.
+beats of the per-token scales or block scales that hold their scales, again
+from the first to the last, K and V alike. Such a beat can carry a token that
+the pass does not need (at d = 64 a beat holds two tokens with one-byte
+elements and four with FP4, a per-token scale beat holds eight, and a
+block-scale beat 32 / B), and a read error on any beat that is read ends the
+job with its code. Scale beats are read on ID 4 in bursts of at most eight
+beats (256 bytes) that never cross a 4 KB boundary, so a run of more than
+256 bytes takes two bursts or more. Where a run is cut is not specified.
 
 Block-table entries are read in aligned 32-byte beats, once per pass, so an
 entry outside the pass's range is read when it shares a beat with one inside
@@ -653,9 +686,13 @@ the FP32 result.
 
 A non-finite element (NaN or infinity in BF16, NaN in FP8 E4M3) or a
 non-finite scale poisons rows as follows. A key is flagged when an element of
-its K or V or one of its scales is non-finite. A row's query is flagged when
-one of its elements is non-finite, and every row's query is flagged when
-SM_SCALE is non-finite. A row is poisoned when it attends a flagged key, or
+its K or V or one of its scales is non-finite. FP4 elements are always finite,
+but an FP4 key is flagged when one of its K or V block scales is non-finite
+(MX code 255, NV code S.1111.111), or when an element of its K or V, with its
+block scale applied, has a magnitude of 2^128 or more (only MX codes 253 and
+254 reach it). The arithmetic specification gives the exact rule. A row's
+query is flagged when one of its elements is non-finite, and every row's query
+is flagged when SM_SCALE is non-finite. A row is poisoned when it attends a flagged key, or
 when its own query is flagged and it attends at least one key. A row of a tree
 job attends the keys of the rule above, so a flagged tree key poisons exactly
 the rows whose bitmaps name it.
@@ -769,6 +806,24 @@ bitmap burst and frequency burst
 of one pass
 two of those reads answered with the completion carries Q_READ, MASK_READ or
 an error                         ROPE_READ, whichever error is seen first
+K and V page reads and the       issued in an order that is not specified, and
+scale reads of one page          a scale beat may be read before or after the
+                                 page's K and V beats
+K and V scale arrays overlap     each array is read on its own, so a shared
+(KSCALE_BASE and VSCALE_BASE     beat is read once for K and once for V. A
+close together)                  read error on it ends the job with K_READ or
+                                 V_READ, whichever response comes first
+scale beat shared by needed and  the beat is read once per job, and a read
+unneeded tokens of one page      error on it ends the job with K_READ (K
+                                 array) or V_READ (V array), even when the
+                                 erroring bytes belong to unneeded tokens
+page named in two block-table    its scale beats are read once for each entry,
+entries of one job               as its K and V beats are
+two jobs in flight read the      each job reads them once, as it reads its
+same scale beats                 pages
+software writes a scale array    the scales read, and so the job's outputs, are
+while a job that uses it is in   not specified
+flight
 software writes a tree-mask or   the words read, and so the job's outputs, are
 frequency record while a job     not specified. Every pass of the job reads the
 that uses it is in flight        record, so software writes it before the HEAD

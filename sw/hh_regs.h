@@ -148,13 +148,15 @@
 #define HH_D0_PAGE_SIZE_SHIFT  10
 #define HH_D0_PAGE_SIZE_MASK   (0x3u << HH_D0_PAGE_SIZE_SHIFT)
 #define HH_D0_FENCE            (1u << 12)
+#define HH_D0_BLOCK_FMT_SHIFT  13
+#define HH_D0_BLOCK_FMT_MASK   (0x3u << HH_D0_BLOCK_FMT_SHIFT)
 #define HH_D0_GROUP_SHIFT      16
 #define HH_D0_GROUP_MASK       (0xFu << HH_D0_GROUP_SHIFT)
 #define HH_D0_TOKENS_SHIFT     20
 #define HH_D0_TOKENS_MASK      (0xFu << HH_D0_TOKENS_SHIFT)
 #define HH_D0_KV_HEADS_SHIFT   24
 #define HH_D0_KV_HEADS_MASK    (0x7Fu << HH_D0_KV_HEADS_SHIFT)
-#define HH_D0_RESERVED_MASK    0x8000E000u
+#define HH_D0_RESERVED_MASK    0x80008000u
 
 /* words 1 to 3 */
 #define HH_D1_LENGTH_MASK      0x00FFFFFFu
@@ -187,7 +189,7 @@
 #define HH_D7_TREE_INDEX_MASK  (0xFFFFu << HH_D7_TREE_INDEX_SHIFT)
 #define HH_D7_RESERVED_MASK    0x000080C0u
 
-/* Job types, element types, scale modes, head dimensions and page sizes. */
+/* Job types, element types, block formats, scale modes, head dimensions and page sizes. */
 #define HH_OP_DECODE    1u
 #define HH_OP_PREFILL   2u
 #define HH_OP_PARTITION 3u
@@ -196,6 +198,10 @@
 #define HH_DTYPE_BF16 0u
 #define HH_DTYPE_FP8  1u
 #define HH_DTYPE_INT8 2u
+#define HH_DTYPE_FP4  3u /* E2M1, two elements per byte, with block scales */
+
+#define HH_BLOCK_FMT_MX 0u /* 32 elements per E8M0 scale */
+#define HH_BLOCK_FMT_NV 1u /* 16 elements per E4M3 scale */
 
 #define HH_SCALE_NONE  0u
 #define HH_SCALE_HEAD  1u

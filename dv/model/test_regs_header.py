@@ -239,3 +239,25 @@ def test_entry_fields(macros, letter, holding):
             if match and int(match.group(1)) not in reserved:
                 problems.append(f"{name}: word {match.group(1)} has no reserved bits")
     assert not problems, "\n".join(problems)
+
+
+@pytest.mark.parametrize("field, prefix", [("DTYPE", "HH_DTYPE_"), ("BLOCK_FMT", "HH_BLOCK_FMT_")])
+def test_field_codes(macros, field, prefix):
+    """Codes that the descriptor table gives a field as "N NAME" pairs, against the
+    header's macros under the field's prefix."""
+    rows = [row for row in spec_table(["word", "bits"], "OPCODE") if row[2] == field]
+    assert len(rows) == 1, f"interface.rst: no single descriptor row {field}"
+    meaning = rows[0][3].split(":")[-1]
+    codes = {}
+    for item in meaning.split(","):
+        words = item.split()
+        assert len(words) >= 2 and words[0].isdigit(), f"{field}: cannot read '{item}'"
+        codes[prefix + words[1]] = int(words[0])
+    problems = []
+    for name, value in codes.items():
+        if macros.get(name) != value:
+            problems.append(f"{name} should be {value}")
+    for name in macros:
+        if name.startswith(prefix) and name not in codes:
+            problems.append(f"{name} names no code of {field}")
+    assert not problems, "\n".join(problems)
