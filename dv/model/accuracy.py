@@ -161,6 +161,18 @@ def pass_inputs(case, result, job_pass, rotate=True):
     for i, position in enumerate(positions):
         page = int(bt[position // ps])
         token = position % ps
+        if desc.fp4:
+            # element x block scale, from ml_dtypes' FP4, E8M0 and E4M3 values
+            offset = (page * regs.page_stride + job_pass.head * model.slice_bytes(desc)
+                      + token * d // 2)
+            nblocks = desc.block_bytes
+            for pool, scales, out in ((regs.kpool_base, regs.kscale_base, k),
+                                      (regs.vpool_base, regs.vscale_base, v)):
+                codes = fp.unpack_fp4(mem.read(pool + offset, d // 2))
+                blocks = mem.read(model.block_scale_addr(desc, regs, scales, page,
+                                                         job_pass.head, token), nblocks)
+                out[i] = fp.fp4_values(codes, blocks, desc.bfmt)
+            continue
         offset = (page * regs.page_stride + job_pass.head * model.slice_bytes(desc)
                   + token * d * eb)
         k[i] = fp.element_values(mem.read(regs.kpool_base + offset, d * eb).view(word),
@@ -668,6 +680,118 @@ def run_pair_bound():
     return failures
 
 
+# FP4 CACHES
+
+
+def fp4_configs():
+    """(block format, d, scale mode, spread, 16K or not). Each format meets every d and
+    both scale modes, and every spread occurs with each format."""
+    mx, nv = P["BFMT_MX"], P["BFMT_NV"]
+    none, head = P["SMODE_NONE"], P["SMODE_HEAD"]
+    return [(mx, 64, none, 10.0, True), (mx, 128, head, 40.0, True),
+            (mx, 256, none, 20.0, False), (nv, 64, head, 20.0, False),
+            (nv, 128, none, 40.0, True), (nv, 256, head, 10.0, True),
+            (mx, 128, none, 20.0, False), (nv, 128, head, 40.0, False)]
+
+
+def fp4_case(config, length, seed):
+    """An FP4 context as one partition and split into four, each with its merge. Every
+    block of a key takes a gain of its own, from 2^-3 to 2^3, so its block scales differ."""
+    import gen_fp4
+    bfmt, d, smode, spread, _ = config
+    case = gen_fp4.Fp4Case(seed)
+    seq = case.add_fp4_sequence(length, 16, bfmt, d, heads=1, gain=3.0)
+    pages = -(-length // 16)
+    fields = dict(opcode=P["JOB_PARTITION"], group=8, smscale=1.0)
+    whole = case.fp4_job(seq, smode, part_pages=pages, part_count=1, **fields)
+    split = case.fp4_job(seq, smode, part_pages=-(-pages // 4), part_count=4, **fields)
+    return run_whole_and_split(case, whole, split, spread)
+
+
+def chunk_sums(case):
+    """Largest sum of abs(q_j k_j) over one chunk, with k_j element x block scale (the
+    arithmetic note's chunk condition), over the rows and keys of a context case."""
+    whole = case.results[0]
+    (job_pass, _), = whole.rows
+    _, q, k, _, _, _ = pass_inputs(case, whole, job_pass)
+    if whole.desc.smode == P["SMODE_HEAD"]:
+        pair = fp.bits_f32(case.mem.read_u32(whole.desc.aux_addr + 8 * job_pass.head, 1))
+        k = k / float(pair[0])
+    largest = 0.0
+    for start in range(0, k.shape[1], 128):
+        part = slice(start, start + 128)
+        largest = max(largest, (np.abs(q[:, part]) @ np.abs(k[:, part]).T).max())
+    return largest
+
+
+def fp4_figures(config, length, seed):
+    case = fp4_case(config, length, seed)
+    errors = context_errors(case)
+    return {name: figure(values) for name, values in errors.items()}, chunk_sums(case)
+
+
+def run_fp4(length, seed, jobs=1):
+    failures = 0
+    print(f"FP4, G = 8, one KV head, seed {seed}, whole and split into four partitions, "
+          "block gains 2^-3 to 2^3 across each key, p99.9 and max per column; chunk: log2 "
+          "of the largest sum of abs(q_j k_j) over a chunk")
+    table_header(("format", 6), ("d", 4), ("mode", 4), ("keys", 6), ("spread", 6),
+                 ("chunk", 6))
+    configs = fp4_configs()
+    lengths = [length if long else 4096 for *_, long in configs]
+    names = {P["BFMT_MX"]: "MX", P["BFMT_NV"]: "NV"}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = pool.map(fp4_figures, configs, lengths, [seed] * len(configs))
+        for config, keys, (figures, largest) in zip(configs, lengths, results):
+            bfmt, d, smode, spread, _ = config
+            ok = within_target(figures) and largest < 2.0 ** 127
+            failures += not ok
+            cells = (f"{names[bfmt]:>6} {d:>4} {smode:>4} {keys:>6} {spread:>6g} "
+                     f"{np.log2(largest):>6.1f}")
+            table_row(cells, figures, "" if ok else "  FAIL")
+    return failures
+
+
+def fp1_case(block_code, k_scale_log2):
+    """The FP-1 decode of the design review as a one-partition job: MX at d = 128, scale
+    mode 1, SM_SCALE 2^-4, every query element 2.0, key A all +6 and key B all +4 at one
+    block code, V +1 and -1."""
+    import gen_fp4
+    codes, k_log2 = gen_fp4.fp1_keys(block_code, k_scale_log2)
+    case = gen_fp4.Fp4Case(3)
+    seq = case.add_fp4_sequence(2, 16, P["BFMT_MX"], 128, heads=1, codes=codes,
+                                sprinkled=False)
+    desc = case.fp4_job(seq, P["SMODE_HEAD"], opcode=P["JOB_PARTITION"], group=1,
+                        smscale=2.0 ** -4, part_pages=1, part_count=1)
+    case.mem.write(desc.q_addr, fp.encode_elements(np.full(128, 2.0), BF16))
+    case.mem.write_u32(desc.aux_addr, fp.f32_bits(np.array([2.0 ** k_log2, 1.0], np.float32)))
+    case.submit(desc)
+    case.run()
+    result = case.results[0]
+    (job_pass, state), = result.rows
+    rows, q, k, v, scale, attend = pass_inputs(case, result, job_pass)
+    reference = attention_f64(q, k, v, scale, attend)
+    error = np.abs(state.o[rows].astype(np.float64) - reference) / np.abs(v).max()
+    return error.max(), float(state.o[0, 0]), float(reference[0, 0]), chunk_sums(case)
+
+
+def run_fp1():
+    """FP-1 of the design review: chunk sums of 1.5 x 2^128 and 2^128, outside the chunk
+    condition, reported; and 1.5 x 2^126 and 2^126, just inside it, held to the target."""
+    failures = 0
+    print("FP-1, FP4 MX, d = 128, one row, scores 96 and 64, V = +1 and -1")
+    for name, in_domain, block_code, k_log2 in (("chunk sums 2^126, inside", True, 243, -116),
+                                                ("chunk sums 2^128, outside", False, 245,
+                                                 -118)):
+        worst, got, want, largest = fp1_case(block_code, k_log2)
+        ok = worst <= TARGET_MAX
+        failures += in_domain and not ok
+        note = "" if ok else ("  FAIL" if in_domain else "  outside the stated domain")
+        print(f"{name:>28}: chunk 2^{np.log2(largest):.2f}, max {worst:.3e}, output "
+              f"{got:.6f} against {want:.6f}{note}")
+    return failures
+
+
 # DIRECTED CASES
 # Rows of the design review: cancellation in the aligned window and scores near
 # 2^17 lie outside the arithmetic note's stated domain; a flat context whose V
@@ -749,7 +873,8 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=1,
                         help="processes for the 16K domain")
     parser.add_argument("--skip", nargs="*", default=[],
-                        choices=["sweep", "domain", "tree", "rope", "tail", "directed"],
+                        choices=["sweep", "domain", "tree", "rope", "fp4", "tail",
+                                 "directed"],
                         help="parts to leave out")
     args = parser.parse_args(argv)
     names = {name: code for code, name in DTYPE_NAMES.items()}
@@ -760,6 +885,7 @@ def main(argv=None):
                                      args.seed, args.jobs),
         "tree": lambda: run_tree(args.seed, args.jobs),
         "rope": lambda: run_rope(args.domain_length, args.seed, args.jobs) + run_pair_bound(),
+        "fp4": lambda: run_fp4(args.domain_length, args.seed, args.jobs) + run_fp1(),
         "tail": lambda: run_tail((128, 256), args.domain_length, args.seed),
         "directed": run_directed,
     }

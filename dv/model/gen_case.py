@@ -598,7 +598,7 @@ def scenario_malformed(seed):
     seq = case.add_sequence(40, 16, FP8, 128, heads=2)
     bad = {
         "MAL_OPCODE": dict(opcode=7),
-        "MAL_DTYPE": dict(dtype=3),
+        "MAL_DTYPE": dict(dtype=3, bfmt=2),
         "MAL_SCALE_MODE": dict(smode=0),
         "MAL_HEAD_DIM": dict(hd=3),
         "MAL_PAGE_SIZE": dict(ps=3),
@@ -1344,6 +1344,13 @@ SCENARIOS.update(BEAT_FAULT_SCENARIOS)
 from gen_rope import SCENARIOS as ROPE_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(ROPE_SCENARIOS)
+
+# SCENARIOS OF FP4 CACHES
+from gen_fp4 import SCENARIOS as FP4_SCENARIOS  # noqa: E402
+from gen_fp4_faults import SCENARIOS as FP4_FAULT_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(FP4_SCENARIOS)
+SCENARIOS.update(FP4_FAULT_SCENARIOS)
 
 
 def build(name, seed=None):

@@ -46,7 +46,7 @@ def rope_rejections(case):
 
         # earlier checks hide every RoPE check
         ("MAL_OPCODE", dict(decode, opcode=5, rope_mode=3)),
-        ("MAL_DTYPE", dict(decode, dtype=3, rope_mode=1, rope_dim=3)),
+        ("MAL_DTYPE", dict(decode, dtype=3, bfmt=3, rope_mode=1, rope_dim=3)),
         ("MAL_TOKENS", dict(merge, tokens=3, rope_mode=1)),
         ("MAL_POSITION", dict(decode, qpos=1, rope_mode=1, rope_index=255)),
         ("MAL_ADDR_RANGE", dict(decode, bt_addr=1 << 48, rope_mode=2, rope_dim=3)),

@@ -84,7 +84,8 @@ def rejected_descriptors(case):
         ("MAL_TOKENS", short, dict(prefill, group=2, tokens=5)),
         ("MAL_TOKENS", short, dict(opcode=MERGE, group=4, tokens=3, part_count=2)),
         ("MAL_GROUP", short, dict(opcode=DECODE, group=0, tokens=2)),
-        ("MAL_DTYPE", short, dict(partition, tsize=0, qpos=0, tokens=2, dtype=3)),
+        ("MAL_DTYPE", short, dict(partition, tsize=0, qpos=0, tokens=2, dtype=3,
+                                  bfmt=2)),
 
         # 10 POSITION on tree jobs, and the partition job past its tree
         ("MAL_POSITION", long, dict(opcode=PARTITION, group=1, tokens=8, qpos=999, tsize=64,

@@ -494,26 +494,37 @@ def output_pass(items, merges, v_values, v_scales, subs, rows, d):
 # PASS
 
 
-def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend, rope=None):
+def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend, rope=None,
+                   blocks=None):
     """State of the rows after one pass. rope is None or (ROPE_MODE, R, phases [keys, R / 2])
-    for a RoPE pass, whose keys are rotated after their flags are taken."""
+    for a RoPE pass, whose keys are rotated after their flags are taken. blocks is
+    (BLOCK_FMT, K block scales, V block scales [keys, B]) for an FP4 pass."""
     rows, d = q_raw.shape
     subs = substreams(d)
     smscale_f = fp.bits_f32(np.uint32(smscale))
     row_flag = (fp.element_nonfinite(q_raw, P["DTYPE_BF16"]).any(axis=1)
                 | ~np.isfinite(smscale_f))
-    key_flag = (fp.element_nonfinite(k_raw, dtype).any(axis=1)
-                | ~np.isfinite(fp.bits_f32(k_scale)))
-    v_flag = (fp.element_nonfinite(v_raw, dtype).any(axis=1)
-              | ~np.isfinite(fp.bits_f32(v_scale)))
-    key = key_format(k_raw, dtype)
+    if blocks is not None:
+        bfmt, k_blocks, v_blocks = blocks
+        k_element_flag = fp.fp4_nonfinite(k_raw, k_blocks, bfmt)
+        v_element_flag = fp.fp4_nonfinite(v_raw, v_blocks, bfmt)
+        key = fp.decode_fp4(k_raw, k_blocks, bfmt)
+    else:
+        k_element_flag = fp.element_nonfinite(k_raw, dtype).any(axis=1)
+        v_element_flag = fp.element_nonfinite(v_raw, dtype).any(axis=1)
+        key = key_format(k_raw, dtype)
+    key_flag = k_element_flag | ~np.isfinite(fp.bits_f32(k_scale))
+    v_flag = v_element_flag | ~np.isfinite(fp.bits_f32(v_scale))
     if rope is not None:
         mode, width, phase = rope
         key = rotate_key(key, phase, mode, width)
     with np.errstate(all="ignore"):
         s_all = scores(q_raw, key, k_scale, smscale)
         items, merges, final = weight_pass(s_all, attend, key_flag, row_flag, subs)
-        v_values = fp.element_values(v_raw, dtype)
+        if blocks is not None:
+            v_values = fp.fp4_values(v_raw, v_blocks, bfmt)
+        else:
+            v_values = fp.element_values(v_raw, dtype)
         v_scales = fp.bits_f32(v_scale)
         o = output_pass(items, merges, v_values, v_scales, subs, rows, d)
         attends = np.array([item.attend for item in items], bool).reshape(-1, rows)

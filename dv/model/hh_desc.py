@@ -12,6 +12,7 @@ DESC_FIELDS = {
     "hd": (P["D_HD_LSB"], P["HD_W"]),
     "ps": (P["D_PS_LSB"], P["PS_W"]),
     "fence": (P["D_FENCE_BIT"], 1),
+    "bfmt": (P["D_BFMT_LSB"], P["D_BFMT_W"]),
     "rsvd0": (P["D_RSVD0_LSB"], P["D_RSVD0_W"]),
     "group": (P["D_GROUP_LSB"], P["GROUP_W"]),
     "tokens": (P["D_TOKENS_LSB"], P["TOKENS_W"]),
@@ -79,6 +80,7 @@ class Descriptor:
     hd: int = P["HD_128"]
     ps: int = P["PS_16"]
     fence: int = 0
+    bfmt: int = 0
     rsvd0: int = 0
     group: int = 1
     tokens: int = 1
@@ -121,6 +123,18 @@ class Descriptor:
     @property
     def page_size(self):
         return PAGE_SIZES.get(self.ps)
+
+    @property
+    def fp4(self):
+        return self.dtype == P["DTYPE_FP4"]
+
+    @property
+    def block_bytes(self):
+        """B, block-scale bytes per token of an FP4 job, None otherwise."""
+        d = self.head_dim
+        if not self.fp4 or d is None or self.bfmt not in (P["BFMT_MX"], P["BFMT_NV"]):
+            return None
+        return d // (32 if self.bfmt == P["BFMT_MX"] else 16)
 
     @property
     def rope_width(self):

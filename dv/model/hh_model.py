@@ -87,17 +87,27 @@ def element_bytes(desc):
     return fp.element_bytes(desc.dtype)
 
 
+def token_bytes(desc):
+    return desc.head_dim * fp.element_bits(desc.dtype) // 8
+
+
 def parse_check(desc, regs):
     """Sub-code of the first failing parse check, 0 when the descriptor is accepted."""
     op = desc.opcode
     merge = op == JOB_MERGE
     if op not in (JOB_DECODE, JOB_PREFILL, JOB_PARTITION, JOB_MERGE):
         return P["MAL_OPCODE"]
-    if not merge and desc.dtype == 3:
+    fp4 = not merge and desc.fp4
+    if fp4 and desc.bfmt not in (P["BFMT_MX"], P["BFMT_NV"]):
         return P["MAL_DTYPE"]
     if not merge:
         bf16 = desc.dtype == P["DTYPE_BF16"]
-        if desc.smode == 3 or (bf16 and desc.smode != 0) or (not bf16 and desc.smode == 0):
+        if fp4:
+            bad_mode = desc.smode in (P["SMODE_TOKEN"], 3)
+        else:
+            bad_mode = desc.smode == 3 or (bf16 and desc.smode != 0) or (
+                not bf16 and desc.smode == 0)
+        if bad_mode:
             return P["MAL_SCALE_MODE"]
     if desc.hd == 3:
         return P["MAL_HEAD_DIM"]
@@ -152,8 +162,10 @@ def parse_check(desc, regs):
         return P["MAL_ADDR_RANGE"]
     if not merge:
         heads = desc.kvfirst + desc.kvheads
-        if heads * desc.page_size * desc.head_dim * element_bytes(desc) > regs.page_stride:
+        if heads * desc.page_size * token_bytes(desc) > regs.page_stride:
             return P["MAL_SLICE_STRIDE"]
+        if fp4 and heads * desc.page_size * desc.block_bytes > regs.scale_stride:
+            return P["MAL_SCALE_STRIDE"]
         if desc.smode == P["SMODE_TOKEN"] and heads * desc.page_size * 4 > regs.scale_stride:
             return P["MAL_SCALE_STRIDE"]
     if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd3 or desc.rsvd7 or desc.rsvd7b:
@@ -374,7 +386,7 @@ def psrec_addr(desc, base, partition, kvidx, row):
 
 
 def slice_bytes(desc):
-    return desc.page_size * desc.head_dim * element_bytes(desc)
+    return desc.page_size * token_bytes(desc)
 
 
 def page_slice_addr(desc, regs, pool_base, page, head):
@@ -383,6 +395,12 @@ def page_slice_addr(desc, regs, pool_base, page, head):
 
 def token_scale_addr(desc, regs, scale_base, page, head, token):
     return scale_base + page * regs.scale_stride + (head * desc.page_size + token) * 4
+
+
+def block_scale_addr(desc, regs, scale_base, page, head, token, block=0):
+    bytes_per_token = desc.block_bytes
+    return (scale_base + page * regs.scale_stride
+            + (head * desc.page_size + token) * bytes_per_token + block)
 
 
 # RESULT OF ONE JOB
@@ -507,15 +525,21 @@ def _head_scales(desc, mem, head, result):
 
 
 def _pass_keys(desc, regs, mem, job_pass, result):
-    """K and V codes and scales of keys kfirst to klast, and the out-of-pool cut."""
+    """K and V codes and scales of keys kfirst to klast, with the block scales of an FP4
+    job, and the out-of-pool cut."""
     d = desc.head_dim
     ps = desc.page_size
     eb = element_bytes(desc)
+    tb = token_bytes(desc)
+    fp4 = desc.fp4
     count = job_pass.klast - job_pass.kfirst + 1
     k_raw = np.zeros((count, d), dtype=np.uint16)
     v_raw = np.zeros((count, d), dtype=np.uint16)
     k_scale = np.zeros(count, dtype=np.uint32)
     v_scale = np.zeros(count, dtype=np.uint32)
+    nblocks = desc.block_bytes if fp4 else 0
+    k_blocks = np.zeros((count, nblocks), dtype=np.uint8)
+    v_blocks = np.zeros((count, nblocks), dtype=np.uint8)
     word = "<u2" if eb == 2 else "u1"
     table_beat = None
     for index in needed_pages(desc, job_pass):
@@ -537,10 +561,21 @@ def _pass_keys(desc, regs, mem, job_pass, result):
         for pool_base, raw, code in ((regs.kpool_base, k_raw, P["ERR_K_READ"]),
                                      (regs.vpool_base, v_raw, P["ERR_V_READ"])):
             addr = page_slice_addr(desc, regs, pool_base, page, job_pass.head)
-            addr += tokens.start * d * eb
-            raw[keys] = mem.read(addr, ntok * d * eb).view(word).reshape(ntok, d)
-            result.reads.append((code, *beat_span(addr, addr + ntok * d * eb - 1,
+            addr += tokens.start * tb
+            data = mem.read(addr, ntok * tb)
+            if fp4:
+                raw[keys] = fp.unpack_fp4(data.reshape(ntok, tb))
+            else:
+                raw[keys] = data.view(word).reshape(ntok, d)
+            result.reads.append((code, *beat_span(addr, addr + ntok * tb - 1,
                                                   KV_BEAT_BYTES)))
+        if fp4:
+            for scale_base, blocks, code in ((regs.kscale_base, k_blocks, P["ERR_K_READ"]),
+                                             (regs.vscale_base, v_blocks, P["ERR_V_READ"])):
+                addr = block_scale_addr(desc, regs, scale_base, page, job_pass.head,
+                                        tokens.start)
+                blocks[keys] = mem.read(addr, ntok * nblocks).reshape(ntok, nblocks)
+                result.reads.append((code, *beat_span(addr, addr + ntok * nblocks - 1)))
         if desc.smode == P["SMODE_TOKEN"]:
             for scale_base, scales, code in ((regs.kscale_base, k_scale, P["ERR_K_READ"]),
                                              (regs.vscale_base, v_scale, P["ERR_V_READ"])):
@@ -548,7 +583,7 @@ def _pass_keys(desc, regs, mem, job_pass, result):
                                         tokens.start)
                 scales[keys] = mem.read_u32(addr, ntok)
                 result.reads.append((code, *beat_span(addr, addr + 4 * ntok - 1)))
-    return (k_raw, v_raw, k_scale, v_scale), None
+    return (k_raw, v_raw, k_scale, v_scale, k_blocks, v_blocks), None
 
 
 def _run_attention(desc, regs, mem, result):
@@ -584,7 +619,7 @@ def _run_attention(desc, regs, mem, result):
             if cut is not None:
                 result.code = P["ERR_BT_OUT_OF_POOL"]
                 return
-            k_raw, v_raw, k_scale, v_scale = keys
+            k_raw, v_raw, k_scale, v_scale, k_blocks, v_blocks = keys
             if desc.smode == P["SMODE_HEAD"]:
                 k_scale[:] = head_scales[0]
                 v_scale[:] = head_scales[1]
@@ -592,8 +627,9 @@ def _run_attention(desc, regs, mem, result):
                 k_scale[:] = P["FP32_ONE"]
                 v_scale[:] = P["FP32_ONE"]
             attend = attend_matrix(desc, job_pass, bitmaps)
+            blocks = (desc.bfmt, k_blocks, v_blocks) if desc.fp4 else None
             state = arith.attention_pass(queries, k_raw, v_raw, k_scale, v_scale, desc.dtype,
-                                         desc.smscale, attend, rotation)
+                                         desc.smscale, attend, rotation, blocks)
         result.rows.append((job_pass, state))
         _write_pass(desc, job_pass, state, result)
 

@@ -181,7 +181,7 @@ REGS = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256)
 
 MALFORMED = [
     ("MAL_OPCODE", dict(opcode=0)), ("MAL_OPCODE", dict(opcode=5)),
-    ("MAL_DTYPE", dict(dtype=3)),
+    ("MAL_DTYPE", dict(dtype=3, bfmt=2)), ("MAL_DTYPE", dict(dtype=3, bfmt=3, smode=2)),
     ("MAL_SCALE_MODE", dict(smode=3)), ("MAL_SCALE_MODE", dict(smode=0)),
     ("MAL_SCALE_MODE", dict(dtype=BF16, smode=1)),
     ("MAL_HEAD_DIM", dict(hd=3)),
@@ -264,7 +264,8 @@ def test_checks_in_order():
 
 
 def test_merge_skips_ignored_fields():
-    desc = Descriptor(opcode=P["JOB_MERGE"], dtype=3, smode=3, hd=1, ps=3, group=4, tokens=1,
+    desc = Descriptor(opcode=P["JOB_MERGE"], dtype=3, bfmt=2, smode=3, hd=1, ps=3, group=4,
+                      tokens=1,
                       kvheads=2, kvfirst=63, length=0, window=5, part_pages=0, part_count=3,
                       qpos=7,
                       smscale=0x7FC00000, bt_addr=1 << 60, q_addr=3, out_addr=0x400,
@@ -2172,3 +2173,184 @@ def test_rope_nan_in_a_pair_poisons_the_attending_rows():
     result = case.results[0]
     poisoned = [bool((data.view("<u2") == 0x7FC0).all()) for _, data in result.writes]
     assert poisoned == [False] * 4 + [True] * 4 and result.nonfinite
+
+
+# FP4 CACHES
+
+MX = P["BFMT_MX"]
+NV = P["BFMT_NV"]
+FP4 = P["DTYPE_FP4"]
+
+
+def fp4_descriptor(**fields):
+    desc = valid_decode()
+    desc.dtype = FP4
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    return desc
+
+
+@pytest.mark.parametrize("bfmt", [MX, NV])
+def test_fp4_fold_is_exact_for_every_code_and_scale(bfmt):
+    """The decoded element (sign, mag, exp) of every FP4 code under every scale code equals
+    element x scale from ml_dtypes, and stays in the decoded-element format's ranges."""
+    block = fp.block_elements(bfmt)
+    codes = np.tile(np.resize(np.arange(16, dtype=np.uint8), block), (256, 1))
+    scales = np.arange(256, dtype=np.uint8)[:, None]
+    sign, mag, exp = fp.decode_fp4(codes, scales, bfmt)
+    with np.errstate(invalid="ignore"):
+        values = fp.fp4_values(codes, scales, bfmt)
+    folded = np.where(sign == 1, -1.0, 1.0) * np.ldexp(mag.astype(float), exp.astype(np.int32))
+    finite = ~np.isnan(values)
+    assert np.array_equal(folded[finite], values[finite])
+    assert mag.max() < 1 << P["DEC_MAG_W"]
+    if bfmt == MX:
+        assert (exp.min(), exp.max()) == (-128, 129)
+        assert np.isnan(values[255]).all() and finite[:255].all()
+    else:
+        assert (exp.min(), exp.max(), mag.max()) == (-10, 6, 45)
+        assert np.isnan(values[[0x7F, 0xFF]]).all() and finite.sum() == 254 * block
+    assert -(1 << (P["DEC_EXP_W"] - 1)) <= exp.min() and exp.max() < 1 << (P["DEC_EXP_W"] - 1)
+
+
+def test_fp4_element_codes():
+    values = np.arange(16, dtype=np.uint8).view(fp.FP4).astype(float)
+    assert list(values[:8]) == [0, 0.5, 1, 1.5, 2, 3, 4, 6]
+    sign, mag, exp = fp.decode_fp4(np.arange(16), np.array([127, 127]), MX)
+    assert list(mag[:8]) == [0, 1, 2, 3, 2, 3, 2, 3]
+    assert list(exp[:8]) == [-1, -1, -1, -1, 0, 0, 1, 1]
+    assert list(sign) == [0] * 8 + [1] * 8
+
+
+def test_fp4_pack_order():
+    codes = np.array([[1, 2, 3, 4, 15, 0]], np.uint8)
+    packed = fp.pack_fp4(codes)
+    assert list(packed[0]) == [0x21, 0x43, 0x0F]
+    assert np.array_equal(fp.unpack_fp4(packed), codes)
+
+
+def test_fp4_nonfinite_rule():
+    """MX 255 and NV NaN scales flag whatever the elements, a folded element of 2^128 or
+    more flags, and one just below does not (FP-2)."""
+    zero = np.zeros((1, 32), np.uint8)
+    assert fp.fp4_nonfinite(zero, np.array([[255]]), MX)[0]
+    assert not fp.fp4_nonfinite(zero, np.array([[254]]), MX)[0]
+    for code, scale, flagged in ((0x4, 254, True), (0x3, 254, False), (0xB, 254, False),
+                                 (0xC, 254, True), (0x6, 253, True), (0x5, 253, False),
+                                 (0xF, 253, True), (0x7, 252, False)):
+        codes = zero.copy()
+        codes[0, 7] = code
+        assert fp.fp4_nonfinite(codes, np.array([[scale]]), MX)[0] == flagged, (code, scale)
+    zero16 = np.zeros((1, 16), np.uint8)
+    for scale, flagged in ((0x7F, True), (0xFF, True), (0x7E, False), (0xFE, False),
+                           (0x00, False), (0x80, False)):
+        codes = zero16.copy()
+        codes[0, 3] = 0x7
+        assert fp.fp4_nonfinite(codes, np.array([[scale]]), NV)[0] == flagged
+
+
+def test_fp4_nv_scale_sign_and_zero():
+    codes = np.array([[0x2] * 16 + [0xA] * 16])
+    sign, mag, exp = fp.decode_fp4(codes, np.array([[0xB8, 0x00]]), NV)  # -1.0 and +0
+    values = np.where(sign == 1, -1, 1) * np.ldexp(mag.astype(float), exp.astype(np.int32))
+    assert list(values[0, :16]) == [-1.0] * 16 and not values[0, 16:].any()
+
+
+@pytest.mark.parametrize("name, fields", [
+    ("MAL_DTYPE", dict(bfmt=2)), ("MAL_DTYPE", dict(bfmt=3, smode=2)),
+    ("MAL_SCALE_MODE", dict(smode=2)), ("MAL_SCALE_MODE", dict(smode=3)),
+    ("MAL_SLICE_STRIDE", dict(kvfirst=16, kvheads=1, bfmt=MX)),
+    ("MAL_SCALE_STRIDE", dict(kvfirst=4, kvheads=1, smode=0)),
+    ("MAL_SCALE_STRIDE", dict(kvfirst=2, kvheads=1, smode=1, bfmt=NV)),
+    ("MAL_RESERVED", dict(rsvd0=1, kvheads=1)),
+])
+def test_fp4_parse_checks(name, fields):
+    """With PAGE_STRIDE 16 KB and SCALE_STRIDE 256 at d = 128 and 16-token pages: an FP4
+    slice is 1 KB, and a token's block scales 4 bytes (MX) or 8 (NV)."""
+    regs = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256)
+    desc = fp4_descriptor(**fields)
+    assert model.parse_check(desc, regs) == P[name]
+
+
+def test_fp4_stride_bounds():
+    regs = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256)
+    for bfmt, heads in ((MX, 4), (NV, 2)):
+        for smode in (0, 1):
+            desc = fp4_descriptor(bfmt=bfmt, smode=smode, kvfirst=heads - 1, kvheads=1)
+            assert model.parse_check(desc, regs) == 0
+            desc.kvfirst = heads
+            assert model.parse_check(desc, regs) == P["MAL_SCALE_STRIDE"]
+    regs.scale_stride = 0
+    assert model.parse_check(fp4_descriptor(), regs) == P["MAL_SCALE_STRIDE"]
+    regs.scale_stride = 4096
+    assert model.parse_check(fp4_descriptor(kvfirst=15, kvheads=1), regs) == 0
+    assert model.parse_check(fp4_descriptor(kvfirst=16, kvheads=1), regs) == P[
+        "MAL_SLICE_STRIDE"]
+    # BLOCK_FMT is ignored by other cache types
+    desc = fp4_descriptor(dtype=FP8, bfmt=3, kvfirst=0)
+    assert model.parse_check(desc, regs) == 0
+
+
+def test_fp4_job_reads_and_matches_float64():
+    """An NV decode reads the beats of its block scales per page, K and V, and its FP32
+    result is within the target of float64 on element x block scale x per-head scale."""
+    import gen_fp4
+    case = gen_fp4.Fp4Case(501)
+    seq = case.add_fp4_sequence(70, 32, NV, 128, heads=2)
+    desc = case.submit(case.fp4_job(seq, P["SMODE_HEAD"], group=8, kvheads=1, kvfirst=1,
+                                    window=50))
+    case.run()
+    result = case.results[0]
+    assert result.code == 0
+    check_against_f64(case, result)
+    # keys 20 to 69: page 0 tokens 20-31, page 1 all, page 2 tokens 0-5, 8 bytes a token
+    k_reads = sorted(read[1:] for read in result.reads if read[0] == P["ERR_K_READ"]
+                     and case.regs.kscale_base <= read[1] < case.regs.vscale_base)
+    expected = []
+    for index, (first, last) in enumerate(((20, 31), (0, 31), (0, 5))):
+        base = case.scale_run(seq, 0, index, 1)
+        expected.append((base + first * 8 // 32 * 32, base + (last * 8 + 7) // 32 * 32 + 31))
+    assert k_reads == sorted(expected)
+    v_reads = [read for read in result.reads if read[0] == P["ERR_V_READ"]
+               and read[1] >= case.regs.vscale_base]
+    assert len(v_reads) == 3
+
+
+def test_fp4_flagged_value_poisons_attending_rows_only():
+    """FP-2: V of key 0 is +6 at E8M0 254 and V of key 1 -4 at 254, both beyond FP32, so
+    every row that attends them is poisoned."""
+    import gen_fp4
+    case = gen_fp4.Fp4Case(502)
+    d = 128
+    k_codes = np.zeros((1, 16, d), np.uint8)
+    k_blocks = np.full((1, 16, d // 32), 127, np.uint8)
+    v_codes = np.full((1, 16, d), 0x2, np.uint8)
+    v_blocks = np.full((1, 16, d // 32), 127, np.uint8)
+    v_codes[0, 0, 0] = 0x7
+    v_blocks[0, 0, 0] = 254
+    v_codes[0, 9, 33] = 0x3  # 1.5 x 2^127, finite
+    v_blocks[0, 9, 1] = 254
+    seq = case.add_fp4_sequence(16, 16, MX, d, codes=(k_codes, k_blocks, v_codes, v_blocks),
+                                sprinkled=False)
+    case.submit(case.fp4_job(seq, P["SMODE_NONE"], opcode=P["JOB_PREFILL"], group=1, tokens=8,
+                             qpos=0, window=3))
+    case.run()
+    (_, state), = case.results[0].rows
+    assert list(state.poison) == [True, True, True] + [False] * 5
+    assert case.results[0].nonfinite
+
+
+def test_fp1_chunk_saturates_before_the_head_scale():
+    case = gen_case.build("fp4_saturate")
+    outside = case.results[0].rows[0][1]
+    inside = case.results[1].rows[0][1]
+    assert abs(float(outside.o[0, 0])) < 0.01 and abs(float(inside.o[0, 0]) - 1.0) < 1e-3
+
+
+@pytest.mark.parametrize("name", ["fp4_decode", "fp4_codes", "fp4_prefill"])
+def test_fp4_scenario_within_target(name):
+    case = gen_case.build(name)
+    for result in case.results:
+        assert result.code == 0
+        if result.desc.opcode != P["JOB_MERGE"]:
+            check_against_f64(case, result)

@@ -100,9 +100,10 @@ IRQ_CWERR = 0x4
 def desc(opcode=1, dtype=1, smode=1, hd=1, ps=0, fence=0, group=8, tokens=1, kvheads=1,
          length=0, qpos=0, window=0, part_pages=0, part_count=0, part_first=0, tag=0,
          sm_scale=0x3DB504F3, kvfirst=0, bt=BT_ADDR, q=Q_ADDR, out=OUT_ADDR, aux=AUX_ADDR,
-         rsvd_bit31=0, tree_size=0, tree_index=0, rope_mode=0, rope_dim=0, rope_index=0):
-    word0 = (opcode | dtype << 4 | smode << 6 | hd << 8 | ps << 10 | fence << 12 | group << 16
-             | tokens << 20 | kvheads << 24 | rsvd_bit31 << 31)
+         rsvd_bit31=0, tree_size=0, tree_index=0, rope_mode=0, rope_dim=0, rope_index=0,
+         bfmt=0):
+    word0 = (opcode | dtype << 4 | smode << 6 | hd << 8 | ps << 10 | fence << 12 | bfmt << 13
+             | group << 16 | tokens << 20 | kvheads << 24 | rsvd_bit31 << 31)
     words = [word0, length | rope_mode << 24 | rope_dim << 26, qpos | rope_index << 24, window,
              part_pages | part_count << 16, part_first | tag << 16, sm_scale,
              kvfirst | tree_size << 8 | tree_index << 16]
@@ -200,7 +201,7 @@ class Case:
 # One per parse check, in sub-code order, each failing only its own check.
 MALFORMED = [
     (1, dict(opcode=0)),
-    (2, dict(dtype=3)),
+    (2, dict(dtype=3, bfmt=2)),
     (3, dict(dtype=0, smode=1)),
     (4, dict(hd=3)),
     (5, dict(ps=3)),
