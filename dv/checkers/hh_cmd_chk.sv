@@ -75,6 +75,8 @@ module hh_cmd_chk #(
     input logic regs_enable,
     input logic [47:0] regs_mask_base,
     input logic [47:0] regs_rope_base,
+    input logic [31:0] regs_page_stride,
+    input logic [31:0] regs_scale_stride,
     input logic dispatch,
     input logic [JOB_BITS-1:0] parse_job,
     input logic [7:0] parse_code,
@@ -328,6 +330,52 @@ module hh_cmd_chk #(
   c_rope_rejected :
   cover property (dispatch && (parse_subcode >= MAL_ROPE_MODE));
 
+  // CACHE TYPES AND STRIDES
+  // An accepted job meets checks 14 and 15 as the interface specification
+  // states them, recomputed here in bytes.
+  wire job_accepted = dispatch && !parse_job[J_REJECT_BIT];
+  wire [DTYPE_W-1:0] job_dtype = parse_job[J_DTYPE_LSB+:DTYPE_W];
+  wire [SMODE_W-1:0] job_smode = parse_job[J_SMODE_LSB+:SMODE_W];
+  wire [BFMT_W-1:0] job_bfmt = parse_job[J_BFMT_LSB+:BFMT_W];
+  wire job_fp4 = (job_type != JOB_MERGE) && (job_dtype == DTYPE_FP4);
+
+  longint unsigned job_heads;
+  longint unsigned job_tokens;
+  longint unsigned job_dim;
+  longint unsigned job_slice_bytes;
+  longint unsigned job_scale_bytes;
+  always_comb begin
+    job_heads = longint'(parse_job[J_KVFIRST_LSB+:KVH_W]) +
+        longint'(parse_job[J_KVHEADS_LSB+:J_KVHEADS_W]);
+    job_tokens = job_heads * (longint'(16) << parse_job[J_PS_LSB+:PS_W]);
+    job_dim = longint'(64) << parse_job[J_HD_LSB+:HD_W];
+    case (job_dtype)
+      DTYPE_BF16: job_slice_bytes = job_tokens * job_dim * 2;
+      DTYPE_FP4:  job_slice_bytes = job_tokens * job_dim / 2;
+      default:    job_slice_bytes = job_tokens * job_dim;
+    endcase
+    job_scale_bytes = job_fp4 ? job_tokens * job_dim / ((job_bfmt == BFMT_NV) ? 16 : 32) :
+        job_tokens * 4;
+  end
+
+  a_fp4_job_modes :
+  assert property (job_accepted && job_fp4 |->
+                   ((job_bfmt == BFMT_MX) || (job_bfmt == BFMT_NV)) &&
+                   ((job_smode == SMODE_NONE) || (job_smode == SMODE_HEAD)));
+  a_plain_job_bfmt :
+  assert property (job_accepted && !job_fp4 |-> job_bfmt == BFMT_MX);
+  a_slice_stride :
+  assert property (job_accepted && (job_type != JOB_MERGE) |->
+                   job_slice_bytes <= longint'(regs_page_stride));
+  a_scale_stride :
+  assert property (job_accepted && (job_type != JOB_MERGE) &&
+                   (job_fp4 || (job_smode == SMODE_TOKEN)) |->
+                   job_scale_bytes <= longint'(regs_scale_stride));
+  c_fp4_nv_dispatch :
+  cover property (job_accepted && job_fp4 && (job_bfmt == BFMT_NV) && (job_smode == SMODE_HEAD));
+  c_fp4_rejected_format :
+  cover property (dispatch && (parse_subcode == MAL_DTYPE));
+
 endmodule
 
 bind hh_cmd hh_cmd_chk #(
@@ -401,6 +449,8 @@ bind hh_cmd hh_cmd_chk #(
     .regs_enable    (regs_enable),
     .regs_mask_base (regs_mask_base),
     .regs_rope_base (regs_rope_base),
+    .regs_page_stride(cmd_page_stride),
+    .regs_scale_stride(cmd_scale_stride),
     .dispatch       (u_jobs.dispatch),
     .parse_job      (parse_job),
     .parse_code     (parse_code),

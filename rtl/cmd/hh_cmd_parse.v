@@ -42,6 +42,7 @@ module hh_cmd_parse #(
   localparam [SHIFT_W-1:0] PS_LOG2_MIN = 4;  // 16 tokens
   localparam [SHIFT_W-1:0] D_LOG2_MIN = 6;  // 64 elements
   localparam [SHIFT_W-1:0] SCALE_LOG2 = 2;  // one FP32 scale
+  localparam [SHIFT_W-1:0] MX_BLOCK_LOG2 = 5;  // 32 elements per block-scale byte
   localparam [D_TSIZE_W-1:0] MAX_TREE = TREE_MAX;
   localparam [POS_W-1:0] TREE_WINDOW_MAX = TREE_MAX;  // windows 1 to 64 could cut a tree key
   localparam integer NUM_CHECKS = {{(32 - SUBCODE_W) {1'b0}}, MAL_ROPE_RANGE};
@@ -79,6 +80,7 @@ module hh_cmd_parse #(
   wire [HD_W-1:0] head_dim = d[D_HD_LSB+:HD_W];
   wire [PS_W-1:0] page_size = d[D_PS_LSB+:PS_W];
   wire fence = d[D_FENCE_BIT];
+  wire [BFMT_W-1:0] block_fmt = d[D_BFMT_LSB+:D_BFMT_W];
   wire [GROUP_W-1:0] group = d[D_GROUP_LSB+:GROUP_W];
   wire [TOKENS_W-1:0] tokens = d[D_TOKENS_LSB+:TOKENS_W];
   wire [D_KVHEADS_W-1:0] kv_heads = d[D_KVHEADS_LSB+:D_KVHEADS_W];
@@ -109,6 +111,9 @@ module hh_cmd_parse #(
   wire is_tree = (is_prefill || is_partition) && tree_set;
   wire rope_set = (rope_mode != RMODE_NONE);
   wire is_rope = (is_decode || is_prefill || is_partition) && rope_set;
+  wire is_fp4 = !is_merge && (dtype == DTYPE_FP4);
+  wire is_nv = (block_fmt == BFMT_NV);
+  wire bfmt_known = (block_fmt == BFMT_MX) || is_nv;
 
   // STAGE 1 CHECKS
   reg [TOKENS_W-1:0] max_tokens;
@@ -126,9 +131,10 @@ module hh_cmd_parse #(
   wire [PART_W:0] part_end = {1'b0, part_first} + {1'b0, part_count};
 
   wire bad_opcode = !(is_decode || is_prefill || is_partition || is_merge);
-  wire bad_dtype = !is_merge && (dtype == CODE_UNUSED);
+  wire bad_dtype = is_fp4 && !bfmt_known;
   wire bad_smode = !is_merge && ((smode == CODE_UNUSED) ||
-      ((dtype == DTYPE_BF16) ? (smode != SMODE_NONE) : (smode == SMODE_NONE)));
+      ((dtype == DTYPE_BF16) ? (smode != SMODE_NONE) :
+      ((dtype == DTYPE_FP4) ? (smode == SMODE_TOKEN) : (smode == SMODE_NONE))));
   wire bad_head_dim = (head_dim == CODE_UNUSED);
   wire bad_page_size = !is_merge && (page_size == CODE_UNUSED);
   wire bad_group = (group == {GROUP_W{1'b0}}) || (group > MAX_GROUP);
@@ -183,11 +189,14 @@ module hh_cmd_parse #(
   wire bad_rope_job = is_merge && rope_set;
   wire bad_rope_range = is_rope && rope_rec[ADDR_W];
 
-  // Slice bytes are (first + heads) << (log2 PS + log2 d + log2 element bytes).
+  // Slice bytes are (first + heads) << (log2 PS + log2 d + log2 element bytes), and
+  // scale bytes (first + heads) << (log2 PS + log2 scale bytes per token).
   wire [SHIFT_W-1:0] ps_log2 = {2'b00, page_size} + PS_LOG2_MIN;
   wire [SHIFT_W-1:0] d_log2 = {2'b00, head_dim} + D_LOG2_MIN;
-  wire [SHIFT_W-1:0] slice_shift = ps_log2 + d_log2 + {3'b000, dtype == DTYPE_BF16};
-  wire [SHIFT_W-1:0] scale_shift = ps_log2 + SCALE_LOG2;
+  wire [SHIFT_W-1:0] slice_shift = ps_log2 + d_log2 + {3'b000, dtype == DTYPE_BF16} -
+      {3'b000, is_fp4};
+  wire [SHIFT_W-1:0] block_log2 = d_log2 - MX_BLOCK_LOG2 + {3'b000, is_nv};
+  wire [SHIFT_W-1:0] scale_shift = ps_log2 + (is_fp4 ? block_log2 : SCALE_LOG2);
 
   wire [POS_W:0] qpos_end = {1'b0, qpos} + {{(POS_W - TOKENS_W + 1) {1'b0}}, tokens};
   wire [POS_W-1:0] last_pos = (length == {POS_W{1'b0}}) ? {POS_W{1'b0}} : length - 1'b1;
@@ -216,7 +225,7 @@ module hh_cmd_parse #(
   reg fence_s1;
   reg pos_end_s1;  // QPOS + TOKENS checked against LENGTH
   reg is_merge_s1;
-  reg per_token_s1;
+  reg scale_run_s1;  // per-token or block scales
   reg [POS_W-1:0] length_s1;
   reg [POS_W:0] qpos_end_s1;
   reg qpos_set_s1;
@@ -276,6 +285,7 @@ module hh_cmd_parse #(
   assign job_fields[J_RMODE_LSB+:RMODE_W] = is_rope ? rope_mode : RMODE_NONE;
   assign job_fields[J_RDIM_LSB+:RDIM_W] = is_rope ? rope_dim : RDIM_FULL;
   assign job_fields[J_RADDR_LSB+:ADDR_W] = is_rope ? rope_rec[ADDR_W-1:0] : {ADDR_W{1'b0}};
+  assign job_fields[J_BFMT_LSB+:BFMT_W] = is_fp4 ? block_fmt : BFMT_MX;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +303,7 @@ module hh_cmd_parse #(
       fence_s1 <= fence || is_merge;
       pos_end_s1 <= is_prefill || is_tree;
       is_merge_s1 <= is_merge;
-      per_token_s1 <= (smode == SMODE_TOKEN);
+      scale_run_s1 <= (smode == SMODE_TOKEN) || is_fp4;
       length_s1 <= length;
       qpos_end_s1 <= qpos_end;
       qpos_set_s1 <= qpos_set && !is_merge;
@@ -352,7 +362,7 @@ module hh_cmd_parse #(
   wire bad_position = pos_end_s1 ? (qpos_end_s1 > {1'b0, length_s1}) : qpos_set_s1;
   wire bad_tree_position = is_tree_s1 && (tree_end_s1 < {1'b0, length_s1});
   wire bad_slice = !is_merge_s1 && (slice_bytes > regs_page_stride);
-  wire bad_scale = !is_merge_s1 && per_token_s1 && (scale_bytes > regs_scale_stride);
+  wire bad_scale = !is_merge_s1 && scale_run_s1 && (scale_bytes > regs_scale_stride);
 
   wire [NUM_CHECKS-1:0] failed = {
     rope_s1,
