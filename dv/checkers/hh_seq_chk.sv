@@ -368,6 +368,16 @@ module hh_seq_chk #(
       (job_rmode != 2'd3) && (job_q[J_RDIM_LSB+:RDIM_W] != 2'd3) &&
       (job_q[J_RADDR_LSB+:10] == '0));
 
+  // BLOCK FORMAT
+  // Only an FP4 job carries a block format, and every pass of it takes the job's.
+  wire [BFMT_W-1:0] job_bfmt = job_q[J_BFMT_LSB+:BFMT_W];
+  wire job_fp4 = !job_is_merge && (job_q[J_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4);
+
+  a_bfmt_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> (seq_rec[R_BFMT_LSB+:BFMT_W] == job_bfmt) &&
+      (job_fp4 ? ((job_bfmt == BFMT_MX) || (job_bfmt == BFMT_NV)) : (job_bfmt == BFMT_MX)));
+
   a_tree_rows_equal :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pass_push && seq_rec[R_TREE_BIT] |-> tree_rows_equal);
@@ -410,6 +420,10 @@ module hh_seq_chk #(
   c_rope_tree_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
     seq_pass_push && job_rope_tree && !seq_rec[R_EMPTY_BIT] && (job_tsize > 7'd8));
+
+  c_fp4_nv_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_fp4 && (job_bfmt == BFMT_NV) && !seq_rec[R_EMPTY_BIT]);
 
   c_merge_tokens :
   cover property (@(posedge clk) disable iff (!rst_n)

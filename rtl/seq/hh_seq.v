@@ -630,6 +630,7 @@ module hh_seq #(
     seq_rec[R_RMODE_LSB+:RMODE_W] = seq_rmode;
     seq_rec[R_RDIM_LSB+:RDIM_W] = seq_rdim;
     seq_rec[R_RADDR_LSB+:ADDR_W] = seq_raddr;
+    seq_rec[R_BFMT_LSB+:BFMT_W] = seq_job_q[J_BFMT_LSB+:BFMT_W];
   end
 
   // WALK REQUEST
