@@ -1,6 +1,7 @@
 // Bound assertions of hh_deq: latencies, query-load protocol, tree-mask loads and bank credits.
 module hh_deq_chk #(
-    parameter int NUM_ROWS = 8
+    parameter int NUM_ROWS = 8,
+    parameter int CHUNK_W  = 2304  // decoded elements of a chunk
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -24,14 +25,25 @@ module hh_deq_chk #(
     input logic                   kvf_k_last,
     input logic                   kvf_v_valid,
     input logic                   kvf_v_chunk,
+    input logic [           63:0] kvf_k_bscale,
+    input logic [           63:0] kvf_v_bscale,
     input logic                   deq_k_valid,
     input logic [            1:0] deq_k_kind,
     input logic [            1:0] deq_k_tag,
     input logic [           23:0] deq_k_pos,
     input logic                   deq_k_chunk,
     input logic                   deq_k_last,
+    input logic                   deq_k_nonfinite,
+    input logic [    CHUNK_W-1:0] deq_k_elem,
     input logic                   deq_v_valid,
     input logic                   deq_v_chunk,
+    input logic                   deq_v_nonfinite,
+    input logic [    CHUNK_W-1:0] deq_v_elem,
+    input logic [            1:0] deq_cur_dtype,
+    input logic [            1:0] deq_cur_bfmt,
+    input logic [            1:0] deq_cur_hd,
+    input logic                   deq_k_scale_flag,
+    input logic                   deq_v_scale_flag,
     input logic                   deq_fault_valid,
     input logic                   deq_pp_valid,
     input logic                   deq_pp_in_ready,
@@ -447,6 +459,102 @@ module hh_deq_chk #(
   c_freq_error :
   cover property (@(posedge clk) disable iff (!rst_n) deq_fault_valid && (deq_fault_code == ERR_ROPE_READ));
 
+  // FP4 FOLD
+  // A folded element stays within the ranges of its block format, and a chunk is
+  // flagged exactly when a block scale that it uses is NaN, an element reaches
+  // 2^128 or its FP32 scale is non-finite. Bytes past d = 64 scale no element.
+  function automatic logic scale_nan(input logic [63:0] bscale, input logic [1:0] bfmt,
+                                     input logic [1:0] hd);
+    int bytes;
+    logic [7:0] code;
+    scale_nan = 1'b0;
+    bytes = ((bfmt == BFMT_NV) ? 8 : 4) >> (hd == HD_64);
+    for (int b = 0; b < bytes; b++) begin
+      code = bscale[b*8+:8];
+      if ((bfmt == BFMT_NV) ? (code[6:0] == 7'h7F) : (code == 8'hFF)) scale_nan = 1'b1;
+    end
+  endfunction
+
+  function automatic logic chunk_over(input logic [CHUNK_W-1:0] elems);
+    int mag;
+    int top;
+    chunk_over = 1'b0;
+    for (int e = 0; e < CHUNK_W / DEC_W; e++) begin
+      mag = int'(elems[e*DEC_W+DEC_MAG_LSB+:DEC_MAG_W]);
+      top = int'($signed(elems[e*DEC_W+DEC_EXP_LSB+:DEC_EXP_W]));
+      for (int m = mag; m > 1; m = m / 2) top++;
+      if ((mag != 0) && (top >= 128)) chunk_over = 1'b1;
+    end
+  endfunction
+
+  function automatic logic chunk_in_range(input logic [CHUNK_W-1:0] elems, input logic [1:0] bfmt);
+    int mag;
+    int exponent;
+    chunk_in_range = 1'b1;
+    for (int e = 0; e < CHUNK_W / DEC_W; e++) begin
+      mag = int'(elems[e*DEC_W+DEC_MAG_LSB+:DEC_MAG_W]);
+      exponent = int'($signed(elems[e*DEC_W+DEC_EXP_LSB+:DEC_EXP_W]));
+      if ((bfmt == BFMT_NV) ? ((mag > 45) || (exponent < -10) || (exponent > 6)) :
+          ((mag > 3) || (exponent < -128) || (exponent > 129))) begin
+        chunk_in_range = 1'b0;
+      end
+    end
+  endfunction
+
+  wire k_fp4_in = kvf_k_valid && (kvf_k_kind == KIND_DATA_C) && (deq_cur_dtype == DTYPE_FP4);
+  wire v_fp4_in = kvf_v_valid && (deq_cur_dtype == DTYPE_FP4);
+  wire k_nan_in = scale_nan(kvf_k_bscale, deq_cur_bfmt, deq_cur_hd);
+  wire v_nan_in = scale_nan(kvf_v_bscale, deq_cur_bfmt, deq_cur_hd);
+
+  a_fp4_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (k_fp4_in || v_fp4_in) |-> (deq_cur_bfmt == BFMT_MX) || (deq_cur_bfmt == BFMT_NV));
+
+  a_k_fp4_range :
+  assert property (@(posedge clk) disable iff (!rst_n) history && $past(
+      k_fp4_in, DEQ_K_LAT
+  ) |-> chunk_in_range(
+      deq_k_elem, $past(deq_cur_bfmt, DEQ_K_LAT)
+  ));
+
+  a_v_fp4_range :
+  assert property (@(posedge clk) disable iff (!rst_n) history && $past(
+      v_fp4_in, DEQ_V_LAT
+  ) |-> chunk_in_range(
+      deq_v_elem, $past(deq_cur_bfmt, DEQ_V_LAT)
+  ));
+
+  a_k_fp4_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) history && $past(
+      k_fp4_in, DEQ_K_LAT
+  ) |-> deq_k_nonfinite == ($past(
+      k_nan_in, DEQ_K_LAT
+  ) || chunk_over(
+      deq_k_elem
+  ) || deq_k_scale_flag));
+
+  a_v_fp4_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) history && $past(
+      v_fp4_in, DEQ_V_LAT
+  ) |-> deq_v_nonfinite == ($past(
+      v_nan_in, DEQ_V_LAT
+  ) || chunk_over(
+      deq_v_elem
+  ) || deq_v_scale_flag));
+
+  c_k_fp4_over :
+  cover property (@(posedge clk) disable iff (!rst_n) history && $past(
+      k_fp4_in, DEQ_K_LAT
+  ) && chunk_over(
+      deq_k_elem
+  ) && !$past(
+      k_nan_in, DEQ_K_LAT
+  ));
+
+  c_v_fp4_nan_scale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    v_fp4_in && v_nan_in && (deq_cur_bfmt == BFMT_NV));
+
   // KNOWN CONTROL
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -465,9 +573,15 @@ module hh_deq_chk #(
 endmodule
 
 bind hh_deq hh_deq_chk #(
-    .NUM_ROWS(NUM_ROWS)
+    .NUM_ROWS(NUM_ROWS),
+    .CHUNK_W (DOT_WIDTH * DEC_W)
 ) u_chk (
     .*,
+    .deq_cur_dtype     (deq_cur_dtype_q),
+    .deq_cur_bfmt      (deq_cur_bfmt_q),
+    .deq_cur_hd        (deq_cur_hd_q),
+    .deq_k_scale_flag  (deq_k_scale_nonfinite_s3),
+    .deq_v_scale_flag  (deq_v_scale_nonfinite_s3),
     .deq_pp_tag        (deq_pp_out[1:0]),
     .deq_bf_valid      (u_qload.deq_bf_valid),
     .deq_bank_busy     (u_qload.deq_bank_busy_q),

@@ -1,4 +1,5 @@
 rtl/deq/hh_deq_elem.v
+rtl/deq/hh_deq_chunk.v
 rtl/deq/hh_deq_popcount.v
 rtl/deq/hh_deq_tree.v
 rtl/deq/hh_deq_qload.v

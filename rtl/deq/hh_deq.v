@@ -54,10 +54,12 @@ module hh_deq #(
     kvf_k_last,
     kvf_k_data,
     kvf_k_scale,
+    kvf_k_bscale,
     kvf_v_valid,
     kvf_v_chunk,
     kvf_v_data,
     kvf_v_scale,
+    kvf_v_bscale,
     deq_k_valid,
     deq_k_kind,
     deq_k_tag,
@@ -145,10 +147,12 @@ module hh_deq #(
   input kvf_k_last;
   input [DOT_WIDTH*16-1:0] kvf_k_data;
   input [FP32_W-1:0] kvf_k_scale;
+  input [BSCALE_W-1:0] kvf_k_bscale;
   input kvf_v_valid;
   input kvf_v_chunk;
   input [DOT_WIDTH*16-1:0] kvf_v_data;
   input [FP32_W-1:0] kvf_v_scale;
+  input [BSCALE_W-1:0] kvf_v_bscale;
 
   // DECODED KEYS AND VALUES OUT
   output deq_k_valid;
@@ -178,10 +182,11 @@ module hh_deq #(
   localparam PP_SMSCALE_LSB = PP_SMODE_LSB + SMODE_W;
   localparam PP_KSCALE_LSB = PP_SMSCALE_LSB + FP32_W;
   localparam PP_VSCALE_LSB = PP_KSCALE_LSB + FP32_W;
-  localparam PP_W = PP_VSCALE_LSB + FP32_W;
+  localparam PP_BFMT_LSB = PP_VSCALE_LSB + FP32_W;
+  localparam PP_HD_LSB = PP_BFMT_LSB + BFMT_W;
+  localparam PP_W = PP_HD_LSB + HD_W;
   // One pass per query bank
   localparam PP_DEPTH = 2;
-  localparam ELEM_RAW_W = 16;
 
   // QUERY LOADER OUTPUTS
   wire [TAG_W-1:0] deq_ld_tag;
@@ -190,6 +195,8 @@ module hh_deq #(
   wire [FP32_W-1:0] deq_ld_smscale;
   wire [FP32_W-1:0] deq_ld_kscale;
   wire [FP32_W-1:0] deq_ld_vscale;
+  wire [BFMT_W-1:0] deq_ld_bfmt;
+  wire [HD_W-1:0] deq_ld_hd;
 
   // PASS PARAMETER FIFO
   wire [PP_W-1:0] deq_pp_out;
@@ -209,6 +216,8 @@ module hh_deq #(
   reg [FP32_W-1:0] deq_cur_smscale_q;
   reg [FP32_W-1:0] deq_cur_kscale_q;
   reg [FP32_W-1:0] deq_cur_vscale_q;
+  reg [BFMT_W-1:0] deq_cur_bfmt_q;
+  reg [HD_W-1:0] deq_cur_hd_q;
 
   // K PIPELINE
   reg deq_k_valid_s1;
@@ -217,8 +226,6 @@ module hh_deq #(
   reg [POS_W-1:0] deq_k_pos_s1;
   reg deq_k_chunk_s1;
   reg deq_k_last_s1;
-  reg [DTYPE_W-1:0] deq_k_dtype_s1;
-  reg [DOT_WIDTH*ELEM_RAW_W-1:0] deq_k_raw_s1;
   reg [FP32_W-1:0] deq_k_smscale_s1;
   reg [FP32_W-1:0] deq_k_kscale_s1;
   reg deq_k_valid_s2;
@@ -227,33 +234,27 @@ module hh_deq #(
   reg [POS_W-1:0] deq_k_pos_s2;
   reg deq_k_chunk_s2;
   reg deq_k_last_s2;
-  reg [DOT_WIDTH*DEC_W-1:0] deq_k_elem_s2;
-  reg deq_k_nonfinite_s2;
+  reg deq_k_scale_nonfinite_s2;
   reg deq_k_valid_s3;
   reg [KIND_W-1:0] deq_k_kind_s3;
   reg [TAG_W-1:0] deq_k_tag_s3;
   reg [POS_W-1:0] deq_k_pos_s3;
   reg deq_k_chunk_s3;
   reg deq_k_last_s3;
-  reg [DOT_WIDTH*DEC_W-1:0] deq_k_elem_s3;
-  reg deq_k_nonfinite_s3;
+  reg deq_k_scale_nonfinite_s3;
 
   // V PIPELINE
   reg deq_v_valid_s1;
   reg deq_v_chunk_s1;
-  reg [DTYPE_W-1:0] deq_v_dtype_s1;
-  reg [DOT_WIDTH*ELEM_RAW_W-1:0] deq_v_raw_s1;
   reg [FP32_W-1:0] deq_v_scale_s1;
   reg deq_v_valid_s2;
   reg deq_v_chunk_s2;
-  reg [DOT_WIDTH*DEC_W-1:0] deq_v_elem_s2;
   reg [FP32_W-1:0] deq_v_scale_s2;
-  reg deq_v_nonfinite_s2;
+  reg deq_v_scale_nonfinite_s2;
   reg deq_v_valid_s3;
   reg deq_v_chunk_s3;
-  reg [DOT_WIDTH*DEC_W-1:0] deq_v_elem_s3;
   reg [FP32_W-1:0] deq_v_scale_s3;
-  reg deq_v_nonfinite_s3;
+  reg deq_v_scale_nonfinite_s3;
 
   // QUERY AND SCALE-TABLE LOAD
   hh_deq_qload #(
@@ -308,6 +309,8 @@ module hh_deq #(
       .deq_ld_smscale     (deq_ld_smscale),
       .deq_ld_kscale      (deq_ld_kscale),
       .deq_ld_vscale      (deq_ld_vscale),
+      .deq_ld_bfmt        (deq_ld_bfmt),
+      .deq_ld_hd          (deq_ld_hd),
       .deq_fault_valid    (deq_fault_valid),
       .deq_fault_tag      (deq_fault_tag),
       .deq_fault_code     (deq_fault_code)
@@ -323,7 +326,14 @@ module hh_deq #(
       .in_valid(deq_q_loaded),
       .in_ready(deq_pp_in_ready),
       .in_data({
-        deq_ld_vscale, deq_ld_kscale, deq_ld_smscale, deq_ld_smode, deq_ld_dtype, deq_ld_tag
+        deq_ld_hd,
+        deq_ld_bfmt,
+        deq_ld_vscale,
+        deq_ld_kscale,
+        deq_ld_smscale,
+        deq_ld_smode,
+        deq_ld_dtype,
+        deq_ld_tag
       }),
       .out_valid(deq_pp_valid),
       .out_ready(deq_k_start),
@@ -339,6 +349,8 @@ module hh_deq #(
       deq_cur_smscale_q <= FP32_ONE;
       deq_cur_kscale_q  <= FP32_ONE;
       deq_cur_vscale_q  <= FP32_ONE;
+      deq_cur_bfmt_q    <= BFMT_MX;
+      deq_cur_hd_q      <= HD_64;
     end else if (deq_k_start) begin
       deq_cur_tag_q     <= deq_pp_out[PP_TAG_LSB+:TAG_W];
       deq_cur_dtype_q   <= deq_pp_out[PP_DTYPE_LSB+:DTYPE_W];
@@ -346,6 +358,8 @@ module hh_deq #(
       deq_cur_smscale_q <= deq_pp_out[PP_SMSCALE_LSB+:FP32_W];
       deq_cur_kscale_q  <= deq_pp_out[PP_KSCALE_LSB+:FP32_W];
       deq_cur_vscale_q  <= deq_pp_out[PP_VSCALE_LSB+:FP32_W];
+      deq_cur_bfmt_q    <= deq_pp_out[PP_BFMT_LSB+:BFMT_W];
+      deq_cur_hd_q      <= deq_pp_out[PP_HD_LSB+:HD_W];
     end
   end
 
@@ -385,8 +399,6 @@ module hh_deq #(
     deq_k_pos_s1     <= kvf_k_pos;
     deq_k_chunk_s1   <= kvf_k_chunk;
     deq_k_last_s1    <= kvf_k_last;
-    deq_k_dtype_s1   <= deq_cur_dtype_q;
-    deq_k_raw_s1     <= kvf_k_data;
     deq_k_smscale_s1 <= deq_cur_smscale_q;
     deq_k_kscale_s1  <= deq_k_scale_sel;
   end
@@ -402,40 +414,41 @@ module hh_deq #(
 
   always @(posedge clk) begin
     deq_v_chunk_s1 <= kvf_v_chunk;
-    deq_v_dtype_s1 <= deq_cur_dtype_q;
-    deq_v_raw_s1   <= kvf_v_data;
     deq_v_scale_s1 <= deq_v_scale_sel;
   end
 
   // ELEMENT DECODE
-  wire [DOT_WIDTH*DEC_W-1:0] deq_k_dec;
-  wire [DOT_WIDTH-1:0] deq_k_dec_nonfinite;
-  wire [DOT_WIDTH*DEC_W-1:0] deq_v_dec;
-  wire [DOT_WIDTH-1:0] deq_v_dec_nonfinite;
+  wire deq_narrow = (deq_cur_hd_q == HD_64);
+  wire [DOT_WIDTH*DEC_W-1:0] deq_k_elem_s3;
+  wire deq_k_elem_nonfinite_s3;
+  wire [DOT_WIDTH*DEC_W-1:0] deq_v_elem_s3;
+  wire deq_v_elem_nonfinite_s3;
 
-  genvar i;
-  generate
-    for (i = 0; i < DOT_WIDTH; i = i + 1) begin : g_elem
-      wire [ELEM_RAW_W-1:0] k_raw = (deq_k_dtype_s1 == DTYPE_BF16) ?
-          deq_k_raw_s1[i*ELEM_RAW_W+:ELEM_RAW_W] : {8'd0, deq_k_raw_s1[i*8+:8]};
-      wire [ELEM_RAW_W-1:0] v_raw = (deq_v_dtype_s1 == DTYPE_BF16) ?
-          deq_v_raw_s1[i*ELEM_RAW_W+:ELEM_RAW_W] : {8'd0, deq_v_raw_s1[i*8+:8]};
+  hh_deq_chunk #(
+      .DOT_WIDTH(DOT_WIDTH)
+  ) u_k_chunk (
+      .clk      (clk),
+      .dtype    (deq_cur_dtype_q),
+      .bfmt     (deq_cur_bfmt_q),
+      .narrow   (deq_narrow),
+      .data     (kvf_k_data),
+      .bscale   (kvf_k_bscale),
+      .elem     (deq_k_elem_s3),
+      .nonfinite(deq_k_elem_nonfinite_s3)
+  );
 
-      hh_deq_elem u_k_elem (
-          .dtype    (deq_k_dtype_s1),
-          .raw      (k_raw),
-          .elem     (deq_k_dec[i*DEC_W+:DEC_W]),
-          .nonfinite(deq_k_dec_nonfinite[i])
-      );
-
-      hh_deq_elem u_v_elem (
-          .dtype    (deq_v_dtype_s1),
-          .raw      (v_raw),
-          .elem     (deq_v_dec[i*DEC_W+:DEC_W]),
-          .nonfinite(deq_v_dec_nonfinite[i])
-      );
-    end
-  endgenerate
+  hh_deq_chunk #(
+      .DOT_WIDTH(DOT_WIDTH)
+  ) u_v_chunk (
+      .clk      (clk),
+      .dtype    (deq_cur_dtype_q),
+      .bfmt     (deq_cur_bfmt_q),
+      .narrow   (deq_narrow),
+      .data     (kvf_v_data),
+      .bscale   (kvf_v_bscale),
+      .elem     (deq_v_elem_s3),
+      .nonfinite(deq_v_elem_nonfinite_s3)
+  );
 
   // SCALE FLAGS
   // A non-finite softmax scale flags the rows in hh_score rather than the keys.
@@ -458,18 +471,16 @@ module hh_deq #(
   end
 
   always @(posedge clk) begin
-    deq_k_tag_s2       <= deq_k_tag_s1;
-    deq_k_pos_s2       <= deq_k_pos_s1;
-    deq_k_chunk_s2     <= deq_k_chunk_s1;
-    deq_k_last_s2      <= deq_k_last_s1;
-    deq_k_elem_s2      <= deq_k_dec;
-    deq_k_nonfinite_s2 <= (|deq_k_dec_nonfinite) || deq_k_scale_nonfinite_s1;
-    deq_k_tag_s3       <= deq_k_tag_s2;
-    deq_k_pos_s3       <= deq_k_pos_s2;
-    deq_k_chunk_s3     <= deq_k_chunk_s2;
-    deq_k_last_s3      <= deq_k_last_s2;
-    deq_k_elem_s3      <= deq_k_elem_s2;
-    deq_k_nonfinite_s3 <= deq_k_nonfinite_s2;
+    deq_k_tag_s2             <= deq_k_tag_s1;
+    deq_k_pos_s2             <= deq_k_pos_s1;
+    deq_k_chunk_s2           <= deq_k_chunk_s1;
+    deq_k_last_s2            <= deq_k_last_s1;
+    deq_k_scale_nonfinite_s2 <= deq_k_scale_nonfinite_s1;
+    deq_k_tag_s3             <= deq_k_tag_s2;
+    deq_k_pos_s3             <= deq_k_pos_s2;
+    deq_k_chunk_s3           <= deq_k_chunk_s2;
+    deq_k_last_s3            <= deq_k_last_s2;
+    deq_k_scale_nonfinite_s3 <= deq_k_scale_nonfinite_s2;
   end
 
   // V STAGES 2 AND 3
@@ -484,14 +495,12 @@ module hh_deq #(
   end
 
   always @(posedge clk) begin
-    deq_v_chunk_s2     <= deq_v_chunk_s1;
-    deq_v_elem_s2      <= deq_v_dec;
-    deq_v_scale_s2     <= deq_v_scale_s1;
-    deq_v_nonfinite_s2 <= (|deq_v_dec_nonfinite) || deq_v_scale_nonfinite_s1;
-    deq_v_chunk_s3     <= deq_v_chunk_s2;
-    deq_v_elem_s3      <= deq_v_elem_s2;
-    deq_v_scale_s3     <= deq_v_scale_s2;
-    deq_v_nonfinite_s3 <= deq_v_nonfinite_s2;
+    deq_v_chunk_s2           <= deq_v_chunk_s1;
+    deq_v_scale_s2           <= deq_v_scale_s1;
+    deq_v_scale_nonfinite_s2 <= deq_v_scale_nonfinite_s1;
+    deq_v_chunk_s3           <= deq_v_chunk_s2;
+    deq_v_scale_s3           <= deq_v_scale_s2;
+    deq_v_scale_nonfinite_s3 <= deq_v_scale_nonfinite_s2;
   end
 
   // SCORE SCALE
@@ -510,12 +519,12 @@ module hh_deq #(
   assign deq_k_chunk     = deq_k_chunk_s3;
   assign deq_k_last      = deq_k_last_s3;
   assign deq_k_elem      = deq_k_elem_s3;
-  assign deq_k_nonfinite = deq_k_nonfinite_s3;
+  assign deq_k_nonfinite = deq_k_elem_nonfinite_s3 || deq_k_scale_nonfinite_s3;
 
   assign deq_v_valid     = deq_v_valid_s3;
   assign deq_v_chunk     = deq_v_chunk_s3;
   assign deq_v_elem      = deq_v_elem_s3;
   assign deq_v_scale     = deq_v_scale_s3;
-  assign deq_v_nonfinite = deq_v_nonfinite_s3;
+  assign deq_v_nonfinite = deq_v_elem_nonfinite_s3 || deq_v_scale_nonfinite_s3;
 
 endmodule

@@ -10,13 +10,14 @@ module hh_deq_elem (
   `include "hh_arith.vh"
 
   input [DTYPE_W-1:0] dtype;
-  input [15:0] raw;  // 8-bit codes in [7:0]
+  input [15:0] raw;  // 8-bit codes in [7:0], FP4 codes in [3:0]
   output reg [DEC_W-1:0] elem;
   output reg nonfinite;
 
   // FIELD OFFSETS
   localparam signed [DEC_EXP_W-1:0] FP8_EXP_OFFSET = 10;
   localparam signed [DEC_EXP_W-1:0] BF16_EXP_OFFSET = 134;
+  localparam signed [DEC_EXP_W-1:0] FP4_EXP_OFFSET = 2;
 
   // FP8 E4M3
   wire [3:0] fp8_exp = raw[6:3];
@@ -36,12 +37,22 @@ module hh_deq_elem (
   wire [DEC_EXP_W-1:0] bf16_scale = {1'b0, bf16_normal ? bf16_exp : 8'd1} - BF16_EXP_OFFSET;
   wire bf16_special = (bf16_exp == 8'hFF);
 
+  // FP4 E2M1, before its block scale
+  wire [1:0] fp4_exp = raw[2:1];
+  wire fp4_normal = (fp4_exp != 2'd0);
+  wire [DEC_MAG_W-1:0] fp4_mag = {6'd0, fp4_normal, raw[0]};
+  wire [DEC_EXP_W-1:0] fp4_scale = {7'd0, fp4_normal ? fp4_exp : 2'd1} - FP4_EXP_OFFSET;
+
   // SELECT
   always @(*) begin
     case (dtype)
       DTYPE_FP8: begin
         elem      = {raw[7], fp8_scale, fp8_mag};
         nonfinite = fp8_nan;
+      end
+      DTYPE_FP4: begin
+        elem      = {raw[3], fp4_scale, fp4_mag};
+        nonfinite = 1'b0;
       end
       DTYPE_INT8: begin
         elem      = {int8_sign, {DEC_EXP_W{1'b0}}, int8_mag};

@@ -51,6 +51,8 @@ module hh_deq_qload #(
     deq_ld_smscale,
     deq_ld_kscale,
     deq_ld_vscale,
+    deq_ld_bfmt,
+    deq_ld_hd,
     deq_fault_valid,
     deq_fault_tag,
     deq_fault_code
@@ -121,6 +123,8 @@ module hh_deq_qload #(
   output [FP32_W-1:0] deq_ld_smscale;
   output [FP32_W-1:0] deq_ld_kscale;
   output [FP32_W-1:0] deq_ld_vscale;
+  output [BFMT_W-1:0] deq_ld_bfmt;
+  output [HD_W-1:0] deq_ld_hd;
 
   // FAULTS
   output deq_fault_valid;
@@ -155,6 +159,7 @@ module hh_deq_qload #(
   wire [DTYPE_W-1:0] rec_dtype = seq_deq_rec[R_DTYPE_LSB+:DTYPE_W];
   wire [SMODE_W-1:0] rec_smode = seq_deq_rec[R_SMODE_LSB+:SMODE_W];
   wire [HD_W-1:0] rec_hd = seq_deq_rec[R_HD_LSB+:HD_W];
+  wire [BFMT_W-1:0] rec_bfmt = seq_deq_rec[R_BFMT_LSB+:BFMT_W];
   wire rec_empty = seq_deq_rec[R_EMPTY_BIT];
   wire [NUM_ROWS-1:0] rec_rows = seq_deq_rec[R_ROWS_LSB+:NUM_ROWS];
   wire [FP32_W-1:0] rec_smscale = seq_deq_rec[R_SMSCALE_LSB+:FP32_W];
@@ -208,6 +213,8 @@ module hh_deq_qload #(
   reg deq_slot_depth_q[0:1];  // RoPE tree pass, its bitmaps give the key depths
   reg [DTYPE_W-1:0] deq_slot_dtype_q[0:1];
   reg [SMODE_W-1:0] deq_slot_smode_q[0:1];
+  reg [BFMT_W-1:0] deq_slot_bfmt_q[0:1];
+  reg [HD_W-1:0] deq_slot_hd_q[0:1];
   reg [FP32_W-1:0] deq_slot_smscale_q[0:1];
   reg [FP32_W-1:0] deq_slot_kscale_q[0:1];
   reg [FP32_W-1:0] deq_slot_vscale_q[0:1];
@@ -240,6 +247,8 @@ module hh_deq_qload #(
   reg [FP32_W-1:0] deq_ld_smscale_q;
   reg [FP32_W-1:0] deq_ld_kscale_q;
   reg [FP32_W-1:0] deq_ld_vscale_q;
+  reg [BFMT_W-1:0] deq_ld_bfmt_q;
+  reg [HD_W-1:0] deq_ld_hd_q;
   reg deq_fault_valid_q;
   reg [TAG_W-1:0] deq_fault_tag_q;
   reg [CODE_W-1:0] deq_fault_code_q;
@@ -530,6 +539,8 @@ module hh_deq_qload #(
     if (deq_pop) begin
       deq_slot_dtype_q[deq_slot_wr_q]   <= rec_dtype;
       deq_slot_smode_q[deq_slot_wr_q]   <= rec_smode;
+      deq_slot_bfmt_q[deq_slot_wr_q]    <= rec_bfmt;
+      deq_slot_hd_q[deq_slot_wr_q]      <= rec_hd;
       deq_slot_smscale_q[deq_slot_wr_q] <= rec_smscale;
     end
     if (deq_rsp_keep && deq_bf_scale) begin
@@ -592,6 +603,8 @@ module hh_deq_qload #(
       deq_ld_smscale_q <= deq_slot_smscale_q[deq_slot_rd_q];
       deq_ld_kscale_q  <= deq_slot_kscale_q[deq_slot_rd_q];
       deq_ld_vscale_q  <= deq_slot_vscale_q[deq_slot_rd_q];
+      deq_ld_bfmt_q    <= deq_slot_bfmt_q[deq_slot_rd_q];
+      deq_ld_hd_q      <= deq_slot_hd_q[deq_slot_rd_q];
     end
   end
 
@@ -654,6 +667,8 @@ module hh_deq_qload #(
   assign deq_ld_smscale      = deq_ld_smscale_q;
   assign deq_ld_kscale       = deq_ld_kscale_q;
   assign deq_ld_vscale       = deq_ld_vscale_q;
+  assign deq_ld_bfmt         = deq_ld_bfmt_q;
+  assign deq_ld_hd           = deq_ld_hd_q;
 
   assign deq_fault_valid     = deq_fault_valid_q;
   assign deq_fault_tag       = deq_fault_tag_q;

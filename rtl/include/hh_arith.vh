@@ -5,7 +5,8 @@
 
 // DECODED ELEMENT
 // The value is (-1)^sign * mag * 2^exp, with mag holding the significand as an integer.
-// The exponent is max(e, 1) - 10 for FP8 E4M3 and max(e, 1) - 134 for BF16.
+// The exponent is max(e, 1) - 10 for FP8 E4M3 and max(e, 1) - 134 for BF16. An FP4
+// element leaves hh_deq with its block scale folded in, at exponents from -128 to 129.
 localparam DEC_MAG_W = 8;
 localparam DEC_EXP_W = 9;
 localparam DEC_W = 1 + DEC_EXP_W + DEC_MAG_W;
