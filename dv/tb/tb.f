@@ -6,6 +6,7 @@ dv/checkers/hh_bt_chk.sv
 dv/checkers/hh_kvf_chk.sv
 dv/checkers/hh_kvf_ahead_chk.sv
 dv/checkers/hh_kvf_slot_chk.sv
+dv/checkers/hh_kvf_scale_chk.sv
 dv/checkers/hh_kvf_gate_prop_chk.sv
 dv/checkers/hh_deq_chk.sv
 dv/checkers/hh_rope_chk.sv

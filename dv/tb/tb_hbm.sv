@@ -166,9 +166,10 @@ module tb_hbm (
   // M PORT
   tb_hbm_rd #(
       .ADDR_W(ADDR_W),
-      .ID_W  (M_ID_W),
-      .DATA_W(M_DATA_W),
-      .PORT  (2)
+      .ID_W    (M_ID_W),
+      .DATA_W  (M_DATA_W),
+      .PORT    (2),
+      .SCALE_ID(int'(M_ID_KVF))
   ) u_m_rd (
       .clk      (clk),
       .eng_rst_n(eng_rst_n),

@@ -4,7 +4,8 @@ module tb_hbm_rd #(
     parameter int ADDR_W = 48,
     parameter int ID_W = 5,
     parameter int DATA_W = 1024,
-    parameter int PORT = 0  // 0 K, 1 V, 2 M
+    parameter int PORT = 0,  // 0 K, 1 V, 2 M
+    parameter int SCALE_ID = -1  // M-port ID of per-token and block-scale reads
 ) (
     input  logic              clk,
     input  logic              eng_rst_n,
@@ -159,6 +160,19 @@ module tb_hbm_rd #(
               if (double_reads == 0) begin
                 first_double_read =
                     $sformatf("%s beat %h %s", PORT == PORT_V ? "V" : "K", beat_addr, reason);
+                $error("hbm: %s", first_double_read);
+              end
+              double_reads++;
+            end
+          end
+        end
+        if (PORT == PORT_M && int'(arid) == SCALE_ID) begin
+          for (int i = 0; i <= burst.len; i++) begin
+            beat_addr = burst.addr + longint'(i) * BEAT_BYTES;
+            reason = charge_scale_read(beat_addr);
+            if (reason != "") begin
+              if (double_reads == 0) begin
+                first_double_read = $sformatf("scale beat %h %s", beat_addr, reason);
                 $error("hbm: %s", first_double_read);
               end
               double_reads++;

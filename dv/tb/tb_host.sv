@@ -333,6 +333,10 @@ module tb_host (
       REG_POOL_PAGES: pool_pages = value;
       REG_PAGE_STRIDE: page_stride = value & 32'hFFFF_F000;
       REG_SCALE_STRIDE: scale_stride = value & 32'hFFFF_FF00;
+      REG_KSCALE_BASE_LO: kscale_base[31:0] = value & 32'hFFFF_F000;
+      REG_KSCALE_BASE_HI: kscale_base[47:32] = value[15:0];
+      REG_VSCALE_BASE_LO: vscale_base[31:0] = value & 32'hFFFF_F000;
+      REG_VSCALE_BASE_HI: vscale_base[47:32] = value[15:0];
       REG_MASK_BASE_LO: mask_base[31:0] = value & 32'hFFFF_F000;
       REG_MASK_BASE_HI: mask_base[47:32] = value[15:0];
       REG_ROPE_BASE_LO: rope_base[31:0] = value & 32'hFFFF_F000;
@@ -367,6 +371,8 @@ module tb_host (
     pool_pages = 0;
     page_stride = 0;
     scale_stride = 0;
+    kscale_base = 0;
+    vscale_base = 0;
     mask_base = '0;
     rope_base = '0;
     jobs_reset();
@@ -604,8 +610,9 @@ module tb_host (
       slot_addr = dring_base + 64 * ((longint'(dring_head) + i) & ((64'd1 << dring_log2) - 1));
       desc = {mem_read(slot_addr + 32), mem_read(slot_addr)};
       if (desc[D_OPCODE_LSB+:D_OPCODE_W] inside {JOB_DECODE, JOB_PREFILL, JOB_PARTITION} &&
-          desc[D_HD_LSB+:HD_W] <= HD_256 && desc[D_DTYPE_LSB+:DTYPE_W] <= DTYPE_INT8) begin
+          desc[D_HD_LSB+:HD_W] <= HD_256) begin
         bytes = (64 << desc[D_HD_LSB+:HD_W]) * (desc[D_DTYPE_LSB+:DTYPE_W] == DTYPE_BF16 ? 2 : 1);
+        if (desc[D_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4) bytes = bytes / 2;
         if (key_bytes == 0) key_bytes = bytes;
         else if (bytes != key_bytes) mixed_keys = 1'b1;
       end

@@ -175,6 +175,8 @@ package tb_pkg;
   longint unsigned pool_pages = 0;
   longint unsigned page_stride = 0;
   longint unsigned scale_stride = 0;
+  longint unsigned kscale_base = 0;
+  longint unsigned vscale_base = 0;
   logic [47:0] mask_base = '0;
   logic [47:0] rope_base = '0;
 
@@ -186,11 +188,14 @@ package tb_pkg;
   // exists, that is when some job read a beat twice or a beat no job may read.
   localparam int KV_READ_BEAT = 128;
   localparam longint unsigned V_KEY = 64'h1 << 62;  // marks V slices and beats in the keys
+  localparam longint unsigned S_KEY = 64'h1 << 61;  // marks scale runs and their beats
+  localparam int SCALE_READ_BEAT = 32;
   localparam longint unsigned ADDR_END = 64'h1 << 48;
 
   class job_pages;
     logic [15:0] index;
     longint unsigned slice_bytes;
+    longint unsigned run_bytes;  // per-token or block scales of one page and KV head
     longint unsigned spans[longint unsigned][$];  // slice base to one beat span per entry
     int unsigned reads[longint unsigned];  // beat address to reads charged to the job
 
@@ -221,6 +226,7 @@ package tb_pkg;
   typedef struct {
     longint unsigned opcode;
     longint unsigned dtype;
+    longint unsigned block_fmt;
     longint unsigned scale_mode;
     longint unsigned head_dim;
     longint unsigned page_code;
@@ -251,6 +257,7 @@ package tb_pkg;
     job_desc d;
     d.opcode = field(desc, 0, 0, 4);
     d.dtype = field(desc, 0, 4, 2);
+    d.block_fmt = field(desc, 0, 13, 2);
     d.scale_mode = field(desc, 0, 6, 2);
     d.head_dim = field(desc, 0, 8, 2);
     d.page_code = field(desc, 0, 10, 2);
@@ -278,6 +285,17 @@ package tb_pkg;
     return d;
   endfunction
 
+  // Bytes of one token of one KV head in a page slice, and of its FP4 block scales
+  function automatic longint unsigned token_bytes(job_desc d);
+    longint unsigned dim = 64'd64 << d.head_dim;
+    if (d.dtype == 3) return dim / 2;
+    return (d.dtype == 0) ? 2 * dim : dim;
+  endfunction
+
+  function automatic longint unsigned block_bytes(job_desc d);
+    return (64'd64 << d.head_dim) / ((d.block_fmt == 0) ? 32 : 16);
+  endfunction
+
   // PARSE CHECKS
   // True for a decode, prefill or partition job that parse accepts.
   function automatic bit kv_job(job_desc d, logic [511:0] desc);
@@ -289,7 +307,9 @@ package tb_pkg;
 
     // job type and formats
     if (!(d.opcode inside {1, 2, 3})) return 1'b0;
-    if (d.dtype == 3 || d.scale_mode == 3 || (d.dtype == 0) != (d.scale_mode == 0)) return 1'b0;
+    if (d.dtype == 3) begin
+      if (d.block_fmt > 1 || d.scale_mode > 1) return 1'b0;
+    end else if (d.scale_mode == 3 || (d.dtype == 0) != (d.scale_mode == 0)) return 1'b0;
     if (d.head_dim == 3 || d.page_code == 3) return 1'b0;
 
     // rows and positions
@@ -311,13 +331,14 @@ package tb_pkg;
     if (ends_high(d.bt_addr, 4 * ((d.length + d.page_size - 1) / d.page_size))) return 1'b0;
     if (ends_high(d.q_addr, rows * 2 * dim) || ends_high(d.out_addr, out_bytes)) return 1'b0;
     if (d.scale_mode == 1 && ends_high(d.aux_addr, 512)) return 1'b0;
-    if ((d.kv_first + d.kv_heads) * d.page_size * dim * (d.dtype == 0 ? 2 : 1) > page_stride)
-      return 1'b0;
+    if ((d.kv_first + d.kv_heads) * d.page_size * token_bytes(d) > page_stride) return 1'b0;
     if (d.scale_mode == 2 && (d.kv_first + d.kv_heads) * d.page_size * 4 > scale_stride)
+      return 1'b0;
+    if (d.dtype == 3 && (d.kv_first + d.kv_heads) * d.page_size * block_bytes(d) > scale_stride)
       return 1'b0;
 
     // reserved bits
-    if (field(desc, 0, 13, 3) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
+    if (field(desc, 0, 15, 1) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
     if (field(desc, 1, 28, 4) != 0 || field(desc, 3, 24, 8) != 0) return 1'b0;
     if (field(desc, 7, 6, 2) != 0 || field(desc, 7, 15, 1) != 0) return 1'b0;
 
@@ -343,7 +364,9 @@ package tb_pkg;
   function automatic void job_submit(logic [15:0] index, logic [511:0] desc);
     job_pages job = new();
     job_desc d = decode(desc);
-    longint unsigned token_bytes;
+    longint unsigned key_bytes;
+    longint unsigned scale_bytes;
+    longint unsigned scale_span;
     longint unsigned first;
     longint unsigned last;
     longint unsigned low;
@@ -358,8 +381,10 @@ package tb_pkg;
     job.index = index;
     live_jobs.push_back(job);
     if (!kv_job(d, desc) || d.length == 0) return;
-    token_bytes = (64'd64 << d.head_dim) * (d.dtype == 0 ? 2 : 1);
-    job.slice_bytes = d.page_size * token_bytes;
+    key_bytes = token_bytes(d);
+    job.slice_bytes = d.page_size * key_bytes;
+    scale_bytes = (d.dtype == 3) ? block_bytes(d) : (d.scale_mode == 2) ? 4 : 0;
+    job.run_bytes = d.page_size * scale_bytes;
 
     // key range of the passes
     if (d.tree) begin
@@ -389,12 +414,19 @@ package tb_pkg;
       if (page >= pool_pages) break;
       first_key = (low > e * d.page_size) ? low - e * d.page_size : 0;
       last_key = (high < e * d.page_size + d.page_size - 1) ? high - e * d.page_size : d.page_size - 1;
-      span = (first_key * token_bytes / KV_READ_BEAT) << 32 |
-          ((last_key + 1) * token_bytes - 1) / KV_READ_BEAT;
+      span = (first_key * key_bytes / KV_READ_BEAT) << 32 |
+          ((last_key + 1) * key_bytes - 1) / KV_READ_BEAT;
+      scale_span = (first_key * scale_bytes / SCALE_READ_BEAT) << 32 |
+          ((last_key + 1) * scale_bytes - 1) / SCALE_READ_BEAT;
       for (longint unsigned h = d.kv_first; h < d.kv_first + d.kv_heads; h++) begin
         base = page * page_stride + h * job.slice_bytes;
         job.add_span(kpool_base + base, span);
         job.add_span(V_KEY | (vpool_base + base), span);
+        if (scale_bytes != 0) begin
+          base = page * scale_stride + h * job.run_bytes;
+          job.add_span(S_KEY | (kscale_base + base), scale_span);
+          job.add_span(S_KEY | V_KEY | (vscale_base + base), scale_span);
+        end
       end
     end
   endfunction
@@ -469,6 +501,53 @@ package tb_pkg;
       return outside;
     end
     return "read with no job in flight needing its page";
+  endfunction
+
+  // One 32-byte beat of a per-token or block-scale read on the M port, charged like a K
+  // or V beat to the oldest job whose scale runs hold it, K array first. Returns an empty
+  // string or the reason it may not be read.
+  function automatic string charge_scale_read(longint unsigned addr);
+    longint unsigned run;
+    longint unsigned base;
+    longint unsigned tag;
+    longint unsigned beat;
+    longint unsigned spans[$];
+    int unsigned allowed;
+    string again = "";
+    string outside = "";
+    if (scale_stride == 0) return "with SCALE_STRIDE 0";
+    foreach (live_jobs[i]) begin
+      job_pages job = live_jobs[i];
+      if (job.run_bytes == 0) continue;
+      for (int side = 0; side < 2; side++) begin
+        base = (side == 0) ? kscale_base : vscale_base;
+        tag  = (side == 0) ? S_KEY : S_KEY | V_KEY;
+        if (addr < base) continue;
+        run = base + (addr - base) / scale_stride * scale_stride +
+            (addr - base) % scale_stride / job.run_bytes * job.run_bytes;
+        if (!job.spans.exists(tag | run)) continue;
+        spans = job.spans[tag|run];
+        beat = (addr - run) / SCALE_READ_BEAT;
+        allowed = 0;
+        foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) allowed++;
+        if (allowed == 0) begin
+          if (outside == "") outside = $sformatf("outside the scale spans of job %0d", job.index);
+          continue;
+        end
+        if (!job.reads.exists(tag | addr)) job.reads[tag|addr] = 0;
+        if (job.reads[tag|addr] < allowed) begin
+          job.reads[tag|addr]++;
+          return "";
+        end
+        if (again == "") again = $sformatf("scale read again by job %0d", job.index);
+      end
+    end
+    if (again != "") return again;
+    if (outside != "") begin
+      span_reads++;
+      return outside;
+    end
+    return "scale read with no job in flight needing it";
   endfunction
 
 endpackage
