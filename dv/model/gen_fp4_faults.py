@@ -1,0 +1,246 @@
+import hh_fp as fp
+import hh_model as model
+from gen_case import BF16, FP8, INT8
+from gen_fp4 import HEAD, MX, NONE, NV, PARTITION, PREFILL, Fp4Case
+from gen_tree_faults import expect_code
+from hh_params import P
+
+TOKEN = P["SMODE_TOKEN"]
+KSCALE_BASE = 0x0056_0000_0000
+HELD_PAGE = 5  # the reset case's first page, whose K scale run the test list holds
+
+
+def checked(case, desc, name):
+    """Submits desc after checking that parse rejects it with check name, or accepts it
+    when name is None."""
+    found = model.parse_check(desc, case.regs)
+    wanted = 0 if name is None else P[name]
+    if found != wanted:
+        raise AssertionError(f"descriptor meant for {name} gives sub-code {found}")
+    return case.submit(desc)
+
+
+def with_fields(desc, **fields):
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    return desc
+
+
+# PARSE CHECKS
+
+
+def scenario_fp4_malformed(seed):
+    """Checks 2, 3, 14 and 15 for FP4 jobs, each alone and behind an earlier failing check,
+    and the FP4 checks hiding later ones. PAGE_STRIDE 128 KB and SCALE_STRIDE 4 KB, so that
+    check 15 fails one KV head past its bound in scale modes 0 and 1 while check 14
+    holds. Every descriptor is rejected, so the job reads nothing."""
+    case = Fp4Case(seed, page_stride=128 * 1024, scale_stride=4096)
+    mx = case.add_fp4_sequence(40, 64, MX, 128, heads=1)
+    nv = case.add_fp4_sequence(40, 64, NV, 64, heads=1)
+    mx256 = case.add_fp4_sequence(40, 64, MX, 256, heads=1)
+    plan = [
+        # alone
+        ("MAL_DTYPE", mx, dict(bfmt=2)),
+        ("MAL_DTYPE", nv, dict(bfmt=3)),
+        ("MAL_SCALE_MODE", mx, dict(smode=TOKEN)),
+        ("MAL_SCALE_MODE", nv, dict(smode=3)),
+        ("MAL_SLICE_STRIDE", mx256, dict(kvfirst=16, kvheads=1)),
+        ("MAL_SCALE_STRIDE", nv, dict(smode=NONE, kvfirst=16, kvheads=1)),
+        ("MAL_SCALE_STRIDE", nv, dict(smode=HEAD, kvfirst=15, kvheads=2)),
+        ("MAL_SCALE_STRIDE", mx, dict(smode=HEAD, kvfirst=16, kvheads=1)),
+        ("MAL_SCALE_STRIDE", mx, dict(smode=NONE, opcode=PARTITION, part_pages=1,
+                                      part_count=1, kvfirst=0, kvheads=17)),
+
+        # behind an earlier check
+        ("MAL_OPCODE", mx, dict(opcode=7, bfmt=2)),
+        ("MAL_DTYPE", nv, dict(bfmt=3, smode=TOKEN, kvfirst=40)),
+        ("MAL_SCALE_MODE", mx, dict(smode=TOKEN, kvfirst=40)),
+        ("MAL_KV_HEADS", mx256, dict(kvfirst=60, kvheads=5)),
+        ("MAL_ALIGN", nv, dict(q_addr=None, kvfirst=20)),
+        ("MAL_SLICE_STRIDE", mx256, dict(kvfirst=20, kvheads=1)),
+
+        # hiding later ones
+        ("MAL_SCALE_STRIDE", nv, dict(smode=NONE, kvfirst=16, rsvd0=1)),
+        ("MAL_SCALE_STRIDE", mx, dict(kvfirst=16, rope_mode=3)),
+        ("MAL_SCALE_STRIDE", nv, dict(kvfirst=16, tsize=70)),
+    ]
+    for name, seq, fields in plan:
+        desc = case.fp4_job(seq, HEAD, group=4)
+        if fields.get("q_addr", 0) is None:
+            fields = dict(fields, q_addr=desc.q_addr + 32)
+        checked(case, with_fields(desc, **fields), name)
+    return case
+
+
+def scenario_fp4_stride_zero(seed):
+    """SCALE_STRIDE left at 0: every FP4 job fails check 15 in scale modes 0 and 1, with
+    MX and NV (FP-3), alone, behind an earlier check, and hiding a later one."""
+    case = Fp4Case(seed, scale_stride=0)
+    for bfmt, d in ((MX, 64), (MX, 256), (NV, 128)):
+        seq = case.add_fp4_sequence(40, 16, bfmt, d, heads=1)
+        for smode in (NONE, HEAD):
+            checked(case, case.fp4_job(seq, smode, group=8), "MAL_SCALE_STRIDE")
+            checked(case, case.fp4_job(seq, smode, opcode=PREFILL, group=2, tokens=4, qpos=3),
+                    "MAL_SCALE_STRIDE")
+        checked(case, case.fp4_job(seq, HEAD, group=8, rsvd0=1), "MAL_SCALE_STRIDE")
+        desc = case.fp4_job(seq, HEAD, group=8)
+        checked(case, with_fields(desc, out_addr=desc.out_addr + 32), "MAL_ALIGN")
+        checked(case, case.fp4_job(seq, HEAD, group=8, bfmt=2), "MAL_DTYPE")
+    return case
+
+
+def scenario_fp4_parse_edges(seed):
+    """Jobs just inside checks 14 and 15 for FP4 (PAGE_STRIDE 64 KB and SCALE_STRIDE 4 KB
+    filled exactly) in scale modes 0 and 1, and BLOCK_FMT codes on jobs that ignore them:
+    FP8, INT8 and BF16 jobs and a merge job with DTYPE 3. All complete bit-exactly."""
+    case = Fp4Case(seed, page_stride=64 * 1024, scale_stride=4096)
+    plan = [(MX, 256, 64, 7, 1, NONE), (MX, 128, 16, 62, 2, HEAD), (NV, 128, 64, 6, 2, HEAD),
+            (NV, 64, 32, 31, 1, NONE)]
+    for bfmt, d, page_size, kvfirst, kvheads, smode in plan:
+        heads = kvfirst + kvheads
+        blocks = fp.block_bytes(d, bfmt)
+        if heads * page_size * blocks != 4096:
+            raise AssertionError("the plan does not fill SCALE_STRIDE")
+        seq = case.add_fp4_sequence(45, page_size, bfmt, d, heads=heads, gain=1.0)
+        checked(case, case.fp4_job(seq, smode, group=8 // kvheads, kvheads=kvheads,
+                                   kvfirst=kvfirst), None)
+    for dtype, smode, bfmt in ((FP8, HEAD, 3), (INT8, TOKEN, 2), (BF16, NONE, 1)):
+        seq = case.add_sequence(50, 16, dtype, 128, heads=2, smode=smode)
+        checked(case, case.job(seq, group=4, kvheads=2, smode=smode, bfmt=bfmt), None)
+    seq = case.add_fp4_sequence(120, 16, NV, 128, heads=2)
+    part = checked(case, case.fp4_job(seq, HEAD, opcode=PARTITION, group=4, kvheads=2,
+                                      part_pages=3, part_count=3), None)
+    merge = case.merge_job(part)
+    checked(case, with_fields(merge, dtype=3, bfmt=3, smode=3), None)
+    case.run()
+    expect_code(case, 0, range(len(case.descs)))
+    return case
+
+
+# READ FAULTS
+
+
+def scenario_fp4_read_errors(seed):
+    """K and V block-scale reads and FP4 page reads answered SLVERR and DECERR, a fault on
+    scale bytes of an unneeded token in a scale beat that a pass reads, and one on a scale
+    beat that no pass reads. Each job is followed by a clean one."""
+    case = Fp4Case(seed)
+    responses = ("SLVERR", "DECERR")
+    rng = case.rng
+
+    def good():
+        seq = case.add_fp4_sequence(300, 16, NV, 128, heads=1)
+        case.submit(case.fp4_job(seq, HEAD, group=8))
+
+    expected = []
+    for number, (bfmt, d, smode) in enumerate(((MX, 128, HEAD), (NV, 256, NONE),
+                                               (NV, 64, HEAD), (MX, 256, NONE))):
+        for side in range(2):
+            seq = case.add_fp4_sequence(200, 32, bfmt, d, heads=2)
+            case.submit(case.fp4_job(seq, smode, group=4, kvheads=2))
+            run = case.scale_run(seq, side, int(rng.integers(0, 6)), int(rng.integers(0, 2)))
+            beat = 32 * int(rng.integers(0, fp.block_bytes(d, bfmt)))
+            case.fault(run + beat, run + beat + 31, responses[(number + side) % 2])
+            expected.append((len(case.descs) - 1, (P["ERR_K_READ"], P["ERR_V_READ"])[side]))
+            good()
+
+    # K and V pages of FP4 slices
+    for side, pool in enumerate((case.regs.kpool_base, case.regs.vpool_base)):
+        seq = case.add_fp4_sequence(100, 16, MX, 64, heads=1)
+        case.submit(case.fp4_job(seq, NONE, group=8))
+        addr = pool + seq.pages[3] * case.regs.page_stride + 128 * side
+        case.fault(addr, addr + 127, responses[side])
+        expected.append((len(case.descs) - 1, (P["ERR_K_READ"], P["ERR_V_READ"])[side]))
+        good()
+
+    # A window that starts mid beat: the scale bytes of the token before it share a beat
+    # with needed ones, and the beat before that is never read.
+    for side, code in ((0, P["ERR_K_READ"]), (1, 0)):
+        seq = case.add_fp4_sequence(100, 32, NV, 128, heads=1)
+        case.submit(case.fp4_job(seq, HEAD, group=8, window=50))
+        run = case.scale_run(seq, side, 1, 0)
+        token = 50 - 32 - 1 if side == 0 else 8
+        case.fault(run + 8 * token, run + 8 * token + 7, "SLVERR")
+        expected.append((len(case.descs) - 1, code))
+        good()
+    case.run()
+    codes = dict(expected)
+    for position in range(len(case.descs)):
+        expect_code(case, codes.get(position, 0), [position])
+    return case
+
+
+def scenario_fp4_scale_runs(seed):
+    """Block-scale runs of 1 KB (NV, d = 256, 64-token pages) and 512 bytes (MX, d = 256)
+    at SCALE_STRIDE 4,608, so that runs of four KV heads cross 4 KB boundaries and are read
+    in bursts on both sides of them."""
+    case = Fp4Case(seed, scale_stride=4608)
+    for bfmt, smode in ((NV, HEAD), (MX, NONE)):
+        seq = case.add_fp4_sequence(2100, 64, bfmt, 256, heads=4)
+        case.submit(case.fp4_job(seq, smode, group=2, kvheads=4))
+        case.submit(case.fp4_job(seq, smode, opcode=PREFILL, group=1, tokens=8, kvheads=4,
+                                 qpos=1500, window=700))
+    crossing = 0
+    for desc in case.descs:
+        blocks = desc.block_bytes
+        for page in range(-(-desc.length // desc.page_size)):
+            number = int(case.mem.read_u32(desc.bt_addr + 4 * page)[0])
+            for head in range(desc.kvheads):
+                first = number * 4608 + head * 64 * blocks
+                crossing += first // 4096 != (first + 64 * blocks - 1) // 4096
+    if crossing < 20:
+        raise AssertionError(f"only {crossing} runs cross a 4 KB boundary")
+    case.run()
+    expect_code(case, 0, range(len(case.descs)))
+    return case
+
+
+def scenario_fp4_out_of_pool(seed):
+    """An out-of-pool entry in mid FP4 job while the K and V ports hold many bursts (d = 64,
+    four-beat slices) and block-scale reads are outstanding, MX and NV, each followed by a
+    valid FP4 job."""
+    case = Fp4Case(seed, pool_pages=1024)
+    for bfmt, smode, bad in ((NV, HEAD, 150), (MX, NONE, 40)):
+        pages = case.alloc_pages(200)
+        pages[bad] = 1024 + 7
+        seq = case.add_fp4_sequence(200 * 16, 16, bfmt, 64, heads=1, pages=pages)
+        case.submit(case.fp4_job(seq, smode, group=8))
+        good = case.add_fp4_sequence(300, 16, bfmt, 64, heads=1)
+        case.submit(case.fp4_job(good, smode, group=8))
+    case.run()
+    expect_code(case, P["ERR_BT_OUT_OF_POOL"], [0, 2])
+    expect_code(case, 0, [1, 3])
+    return case
+
+
+def scenario_fp4_reset(seed):
+    """Reset of the engine while the first FP4 job's first block-scale read is held, then
+    the same jobs again. The test list holds every read of the K scale run of page 5 for
+    3,000 cycles, so that its answer comes after the reset at 5,500 cycles."""
+    case = Fp4Case(seed)
+    case.reset_wait = 5500
+    case.free_pages.remove(HELD_PAGE)
+    pages = [HELD_PAGE] + case.alloc_pages(74)
+    seq = case.add_fp4_sequence(1200, 16, MX, 128, heads=2, pages=pages)
+    if case.scale_run(seq, 0, 0, 0) != KSCALE_BASE + HELD_PAGE * case.regs.scale_stride:
+        raise AssertionError("the held run moved")
+    case.submit(case.fp4_job(seq, HEAD, group=8, kvheads=2))
+    seq = case.add_fp4_sequence(900, 32, NV, 256, heads=1)
+    part = case.submit(case.fp4_job(seq, NONE, opcode=PARTITION, group=4, part_pages=8,
+                                    part_count=4))
+    case.submit(case.merge_job(part))
+    case.submit(case.fp4_job(seq, HEAD, opcode=PREFILL, group=2, tokens=4, qpos=600))
+    case.run()
+    expect_code(case, 0, range(len(case.descs)))
+    return case
+
+
+SCENARIOS = {
+    "fp4_malformed": (scenario_fp4_malformed, 221),
+    "fp4_stride_zero": (scenario_fp4_stride_zero, 222),
+    "fp4_parse_edges": (scenario_fp4_parse_edges, 223),
+    "fp4_read_errors": (scenario_fp4_read_errors, 224),
+    "fp4_scale_runs": (scenario_fp4_scale_runs, 225),
+    "fp4_out_of_pool": (scenario_fp4_out_of_pool, 226),
+    "fp4_reset": (scenario_fp4_reset, 227),
+}
