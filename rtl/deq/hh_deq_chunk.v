@@ -104,6 +104,7 @@ module hh_deq_chunk #(
 
   // STAGE 2 REGISTERS
   reg fp4_s2;
+  reg narrow_s2;
   reg [DOT_WIDTH*DEC_W-1:0] dec_s2;
   reg dec_nonfinite_s2;
   reg [GROUPS-1:0] group_sign_s2;
@@ -113,6 +114,7 @@ module hh_deq_chunk #(
 
   always @(posedge clk) begin
     fp4_s2           <= fp4_s1;
+    narrow_s2        <= narrow_s1;
     dec_s2           <= dec;
     dec_nonfinite_s2 <= |dec_nonfinite;
     group_sign_s2    <= group_sign;
@@ -140,6 +142,7 @@ module hh_deq_chunk #(
   generate
     for (i = 0; i < DOT_WIDTH; i = i + 1) begin : g_fold
       localparam integer GROUP = i / GROUP_SIZE;
+      wire used = !narrow_s2 || (GROUP < GROUPS / 2);
       wire [DEC_W-1:0] plain = dec_s2[i*DEC_W+:DEC_W];
       wire [1:0] elem_mag = plain[DEC_MAG_LSB+:2];
       wire [DEC_EXP_W-1:0] elem_exp = plain[DEC_EXP_LSB+:DEC_EXP_W];
@@ -155,7 +158,7 @@ module hh_deq_chunk #(
           {scale_exp[DEC_EXP_W-1], scale_exp} + {{(TOP_W - 3) {1'b0}}, lead};
 
       assign folded[i*DEC_W+:DEC_W] = {sign, exp, {(DEC_MAG_W - FOLD_MAG_W) {1'b0}}, mag};
-      assign fold_over[i] = (mag != {FOLD_MAG_W{1'b0}}) && (top >= FOLD_TOP_LIMIT);
+      assign fold_over[i] = used && (mag != {FOLD_MAG_W{1'b0}}) && (top >= FOLD_TOP_LIMIT);
     end
   endgenerate
 

@@ -202,6 +202,13 @@ def exhaustive(w):
             scales += [0xFF] * (8 - len(scales))
             w.chunk(DTYPE_FP4, codes, bfmt, scales, narrow=True)
 
+    # Nor may elements 64 and above under unused scale bytes that would take them
+    # to 2^128 or more
+    for bfmt, scales in ((BFMT_MX, [127, 127, 254, 254]), (BFMT_NV, [0x38] * 4 + [0x7E] * 4)):
+        for upper in (0, 7):
+            codes = [1] * (DOT // 2) + [upper] * (DOT // 2)
+            w.chunk(DTYPE_FP4, codes, bfmt, scales + [0] * (8 - len(scales)), narrow=True)
+
     # Other cache types, with random block-scale bytes that must be ignored
     for dtype in (DTYPE_FP8, DTYPE_INT8):
         for half in range(2):
