@@ -526,6 +526,115 @@ def scenario_fp4_mix(seed):
     return case
 
 
+MIX_STRIDES = (2304, 4352, 8448)
+
+
+def late_pages(case, rng, count, share, offset):
+    """count free pages, a share of them placed so that the block-scale run that starts
+    offset bytes into the page's scales starts 256 bytes before a 4 KB boundary. Such a run
+    crosses the boundary when it holds 512 bytes or more. Shorter runs never cross, because
+    SCALE_STRIDE is a multiple of 256."""
+    stride = case.regs.scale_stride
+    target = (3840 - offset) % 4096
+    pages = []
+    for _ in range(count):
+        late = rng.random() < share
+        page = next((page for page in case.free_pages
+                     if (page * stride % 4096 == target) == late), case.free_pages[0])
+        case.free_pages.remove(page)
+        pages.append(int(page))
+    return pages
+
+
+def random_fp4_job(case, rng, bfmt, d):
+    """One random FP4 decode, prefill or partition job and its merge, over a new sequence
+    whose KV_FIRST + KV_HEADS is at most 4 and within the bound of check 15. Half the jobs
+    take the most KV heads that the bound admits."""
+    page_size = int(rng.choice([16, 32, 64]))
+    run = page_size * fp.block_bytes(d, bfmt)
+    bound = min(case.regs.scale_stride // run, 4)
+    heads = bound if rng.random() < 0.5 else int(rng.integers(1, bound + 1))
+    kvheads = int(rng.integers(1, heads + 1))
+    kvfirst = heads - kvheads
+    length = int(rng.integers(1, 700))
+    pages = late_pages(case, rng, -(-length // page_size), 0.5 if run >= 512 else 0.0,
+                       kvfirst * run)
+    seq = case.add_fp4_sequence(length, page_size, bfmt, d, heads=heads, pages=pages)
+    window = int(rng.integers(1, 90)) if rng.random() < 0.5 else 0
+    group = int(rng.integers(1, 9))
+    common = dict(group=group, kvheads=kvheads, kvfirst=kvfirst, window=window,
+                  smscale=float(rng.uniform(0.01, 0.3)))
+    smode = int(rng.choice([NONE, HEAD]))
+    kind = rng.choice(["decode", "prefill", "split"])
+    if kind == "prefill":
+        tokens = min(int(rng.integers(1, 8 // group + 1)), length)
+        qpos = int(rng.integers(0, length - tokens + 1))
+        return case.submit(case.fp4_job(seq, smode, opcode=PREFILL, tokens=tokens, qpos=qpos,
+                                        **common))
+    if kind == "split":
+        count = -(-length // page_size)
+        part_pages = int(rng.integers(1, count + 1))
+        part = case.submit(case.fp4_job(seq, smode, opcode=PARTITION, part_pages=part_pages,
+                                        part_count=-(-count // part_pages), **common))
+        case.submit(case.merge_job(part))
+        return part
+    return case.submit(case.fp4_job(seq, smode, **common))
+
+
+def crossing_scale_reads(case, positions):
+    """Block-scale reads of the given jobs, one per page, KV head and side, that cross a
+    4 KB boundary."""
+    regs = case.regs
+    size = regs.pool_pages * regs.scale_stride
+    count = 0
+    for position in positions:
+        for _, first, last in case.results[position].reads:
+            scales = any(base <= first < base + size
+                         for base in (regs.kscale_base, regs.vscale_base))
+            count += scales and first // 4096 != last // 4096
+    return count
+
+
+def random_fp4_mix(seed, full_rate):
+    """30 to 40 random FP4 jobs over every block format and d, half of them followed by a
+    random BF16, FP8 or INT8 job with per-head or per-token scales. SCALE_STRIDE is 2,304,
+    4,352 or 8,448 by the seed mod 3, a multiple of 256 but not of 4 KB, and half the pages
+    of the jobs with runs of 512 bytes or more are placed so that their runs cross 4 KB."""
+    case = Fp4Case(seed, scale_stride=MIX_STRIDES[seed % 3], pool_pages=8192, dring_log2=7,
+                   cring_log2=7)
+    if full_rate:
+        case.lat = (20, 80, 20, 80)
+        case.backpressure = 0
+    rng = case.rng
+    forms = [(bfmt, d) for bfmt in FORMATS for d in (64, 128, 256)]
+    fp4_jobs = []
+    for number in range(int(rng.integers(30, 41))):
+        if number % len(forms) == 0:
+            rng.shuffle(forms)
+        bfmt, d = forms[number % len(forms)]
+        fp4_jobs.append(len(case.descs))
+        random_fp4_job(case, rng, bfmt, d)
+        if rng.random() < 0.5:
+            gen_case.random_job(case, rng)
+    case.run()
+    expect_code(case, 0, range(len(case.descs)))
+    check_float64(case, [position for position in fp4_jobs
+                         if case.descs[position].opcode != PARTITION])
+    crossing = crossing_scale_reads(case, fp4_jobs)
+    if crossing < 2:
+        raise AssertionError(f"{crossing} block-scale reads cross a 4 KB boundary")
+    return case
+
+
+def scenario_fp4_random_mix(seed):
+    return random_fp4_mix(seed, full_rate=False)
+
+
+def scenario_fp4_random_mix_fast(seed):
+    """The random mix at full rate (latencies of 20 to 80 cycles, no backpressure)."""
+    return random_fp4_mix(seed, full_rate=True)
+
+
 def scenario_fp4_perf_mx_stream(seed):
     case = perf_fp4_case(seed)
     for _ in range(8):
@@ -584,6 +693,8 @@ SCENARIOS = {
     "fp4_rope": (scenario_fp4_rope, 208),
     "fp4_tree": (scenario_fp4_tree, 209),
     "fp4_mix": (scenario_fp4_mix, 210),
+    "fp4_random_mix": (scenario_fp4_random_mix, 261),
+    "fp4_random_mix_fast": (scenario_fp4_random_mix_fast, 264),
     "fp4_perf_mx_stream": (scenario_fp4_perf_mx_stream, 211),
     "fp4_perf_nv_stream": (scenario_fp4_perf_nv_stream, 212),
     "fp4_perf_nv_heads": (scenario_fp4_perf_nv_heads, 213),

@@ -195,6 +195,38 @@ def scenario_fp4_scale_runs(seed):
     return case
 
 
+
+def scenario_fp4_run_lengths(seed):
+    """Block-scale runs of every length from 1 to 32 beats: NV decodes at d = 256 over one
+    64-token page, whose windows of 2 n keys read the last n beats of the page's run. At
+    SCALE_STRIDE 4,608 a run of a page numbered 7 mod 8 ends 512 bytes past a 4 KB boundary,
+    so the runs of 17 beats and more are cut there, and the 528 beats of each ring wrap it.
+    MX passes at d = 64 start at every quarter of a beat and NV passes at d = 128 at the
+    second half."""
+    case = Fp4Case(seed, scale_stride=4608)
+    crossing = [int(page) for page in case.free_pages if page % 8 == 7]
+    cut = 0
+    for beats in range(1, 33):
+        pages = None
+        if beats > 16:
+            pages = [crossing.pop()]
+            case.free_pages.remove(pages[0])
+        seq = case.add_fp4_sequence(64, 64, NV, 256, heads=1, pages=pages)
+        case.submit(case.fp4_job(seq, (NONE, HEAD)[beats % 2], group=8, window=2 * beats))
+        for side in range(2):
+            last = case.scale_run(seq, side, 0, 0) + 64 * 16 - 1
+            cut += (last - 32 * beats + 1) // 4096 != last // 4096
+    if cut != 32:
+        raise AssertionError(f"{cut} runs cross a 4 KB boundary, not the 32 of 17 beats and more")
+    for quarter in range(4):
+        seq = case.add_fp4_sequence(40, 16, MX, 64, heads=1)
+        case.submit(case.fp4_job(seq, (NONE, HEAD)[quarter % 2], group=8, window=20 - quarter))
+    seq = case.add_fp4_sequence(40, 16, NV, 128, heads=1)
+    case.submit(case.fp4_job(seq, HEAD, group=8, window=19))
+    case.run()
+    expect_code(case, 0, range(len(case.descs)))
+    return case
+
 def scenario_fp4_out_of_pool(seed):
     """An out-of-pool entry in mid FP4 job while the K and V ports hold many bursts (d = 64,
     four-beat slices) and block-scale reads are outstanding, MX and NV, each followed by a
@@ -210,6 +242,71 @@ def scenario_fp4_out_of_pool(seed):
     case.run()
     expect_code(case, P["ERR_BT_OUT_OF_POOL"], [0, 2])
     expect_code(case, 0, [1, 3])
+    return case
+
+
+def scenario_fp4_abort_long_runs(seed):
+    """NV and MX jobs at d = 256 over 64-token pages and two KV heads (block-scale runs of
+    1 KB and 512 bytes) that end early at latencies of 100 to 600 cycles: an out-of-pool
+    entry at page 8 to 29, a K and a V page beat answered SLVERR, and a K and a V scale beat
+    one to three beats before the end of a run that a 4 KB boundary cuts, answered DECERR.
+    A short clean job follows each."""
+    case = Fp4Case(seed, scale_stride=4352, pool_pages=2048)
+    case.lat = (100, 600, 100, 600)
+    rng = case.rng
+    regs = case.regs
+    expected = []
+
+    def faulty(bfmt, smode, code, pages=None):
+        length = 64 * (len(pages) if pages else 30)
+        seq = case.add_fp4_sequence(length, 64, bfmt, 256, heads=2, pages=pages)
+        case.submit(case.fp4_job(seq, smode, group=4, kvheads=2))
+        expected.append((len(case.descs) - 1, code))
+        return seq
+
+    def clean(bfmt):
+        # Kept short, so that its entry can follow the error entry within 2,000 cycles at
+        # latencies of 600 cycles.
+        seq = case.add_fp4_sequence(int(rng.integers(8, 49)), 64, bfmt, 256, heads=1)
+        case.submit(case.fp4_job(seq, int(rng.choice([NONE, HEAD])), group=8))
+        expected.append((len(case.descs) - 1, 0))
+
+    for bfmt in (NV, MX):
+        run = 64 * fp.block_bytes(256, bfmt)
+
+        # out of pool in mid job
+        pages = case.alloc_pages(40)
+        pages[int(rng.integers(8, 30))] = regs.pool_pages + int(rng.integers(0, 1 << 20))
+        faulty(bfmt, NONE, P["ERR_BT_OUT_OF_POOL"], pages)
+        clean(bfmt)
+
+        # K and V page beats
+        for pool, code in ((regs.kpool_base, P["ERR_K_READ"]),
+                           (regs.vpool_base, P["ERR_V_READ"])):
+            seq = faulty(bfmt, HEAD, code)
+            page = seq.pages[int(rng.integers(5, 25))]
+            addr = pool + page * regs.page_stride + 128 * int(rng.integers(0, 128))
+            case.fault(addr, addr + 127, "SLVERR")
+            clean(bfmt)
+
+        # K and V scale beats past a 4 KB cut
+        for side, code in ((0, P["ERR_K_READ"]), (1, P["ERR_V_READ"])):
+            head = int(rng.integers(0, 2))
+            pages = case.alloc_pages(30)
+            index = int(rng.integers(5, 25))
+            page = next(page for page in case.free_pages
+                        if (page * regs.scale_stride + head * run) % 4096 + run > 4096)
+            case.free_pages.remove(page)
+            pages[index] = int(page)
+            seq = faulty(bfmt, (NONE, HEAD)[side], code, pages)
+            addr = case.scale_run(seq, side, index, head) + run - 32 * int(rng.integers(1, 4))
+            if addr // 4096 == case.scale_run(seq, side, index, head) // 4096:
+                raise AssertionError("the faulted scale beat is not past a 4 KB cut")
+            case.fault(addr, addr + 31, "DECERR")
+            clean(bfmt)
+    case.run()
+    for position, code in expected:
+        expect_code(case, code, [position])
     return case
 
 
@@ -241,6 +338,8 @@ SCENARIOS = {
     "fp4_parse_edges": (scenario_fp4_parse_edges, 223),
     "fp4_read_errors": (scenario_fp4_read_errors, 224),
     "fp4_scale_runs": (scenario_fp4_scale_runs, 225),
+    "fp4_run_lengths": (scenario_fp4_run_lengths, 228),
     "fp4_out_of_pool": (scenario_fp4_out_of_pool, 226),
+    "fp4_abort_long_runs": (scenario_fp4_abort_long_runs, 267),
     "fp4_reset": (scenario_fp4_reset, 227),
 }
