@@ -2,69 +2,79 @@
 module hh_kvf_chk #(
     parameter DOT_WIDTH = 128
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  3:0] cmd_abort,
-    input logic         kvf_k_arvalid,
-    input logic         kg_arready,
-    input logic [ 47:0] kvf_k_araddr,
-    input logic [  4:0] kvf_k_arid,
-    input logic [  7:0] kvf_k_arlen,
-    input logic         kg_rvalid,
-    input logic         kvf_k_rready,
-    input logic [  4:0] kg_rid,
-    input logic         kg_rlast,
-    input logic         kvf_v_arvalid,
-    input logic         vg_arready,
-    input logic [ 47:0] kvf_v_araddr,
-    input logic [  4:0] kvf_v_arid,
-    input logic [  7:0] kvf_v_arlen,
-    input logic         vg_rvalid,
-    input logic         kvf_v_rready,
-    input logic [  4:0] vg_rid,
-    input logic         vg_rlast,
-    input logic         kvf_m_arvalid,
-    input logic         mp_kvf_arready,
-    input logic [ 47:0] kvf_m_araddr,
-    input logic [  7:0] kvf_m_arlen,
-    input logic         mp_kvf_rvalid,
-    input logic         deq_q_loaded,
-    input logic         out_release,
-    input logic         kvf_k_valid,
-    input logic [  1:0] kvf_k_kind,
-    input logic [  1:0] kvf_k_tag,
-    input logic         kvf_k_chunk,
-    input logic         kvf_k_last,
-    input logic         kvf_v_valid,
-    input logic         kvf_v_chunk,
-    input logic         kvf_fault_valid,
-    input logic [  7:0] kvf_fault_code,
-    input logic [  5:0] kvf_outst_k,
-    input logic [  5:0] kvf_outst_v,
-    input logic         item_push,
-    input logic         item_room,
-    input logic         kburst_push,
-    input logic         kburst_room,
-    input logic         vburst_push,
-    input logic         vburst_room,
-    input logic         sreq_push,
-    input logic         sreq_room,
-    input logic         job_end_valid,
-    input logic [  1:0] job_end_tag,
-    input logic [ 23:0] k_outst_tag,
-    input logic [ 23:0] v_outst_tag,
-    input logic [ 31:0] s_outst_tag,
-    input logic         cmd_read,
-    input logic         cmd_clear,
-    input logic [  8:0] cmd_addr,
-    input logic [511:0] k_resident,
-    input logic         vcmd_read,
-    input logic         vcmd_clear,
-    input logic [  8:0] vcmd_addr,
-    input logic         two_chunks,
-    input logic         rope_pass,
-    input logic         kvf_rec_pop,
-    input logic [  1:0] kvf_rec_rmode
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [             3:0] cmd_abort,
+    input logic                    kvf_k_arvalid,
+    input logic                    kg_arready,
+    input logic [            47:0] kvf_k_araddr,
+    input logic [             4:0] kvf_k_arid,
+    input logic [             7:0] kvf_k_arlen,
+    input logic                    kg_rvalid,
+    input logic                    kvf_k_rready,
+    input logic [             4:0] kg_rid,
+    input logic                    kg_rlast,
+    input logic                    kvf_v_arvalid,
+    input logic                    vg_arready,
+    input logic [            47:0] kvf_v_araddr,
+    input logic [             4:0] kvf_v_arid,
+    input logic [             7:0] kvf_v_arlen,
+    input logic                    vg_rvalid,
+    input logic                    kvf_v_rready,
+    input logic [             4:0] vg_rid,
+    input logic                    vg_rlast,
+    input logic                    kvf_m_arvalid,
+    input logic                    mp_kvf_arready,
+    input logic [            47:0] kvf_m_araddr,
+    input logic [             7:0] kvf_m_arlen,
+    input logic                    mp_kvf_rvalid,
+    input logic                    deq_q_loaded,
+    input logic                    out_release,
+    input logic                    kvf_k_valid,
+    input logic [             1:0] kvf_k_kind,
+    input logic [             1:0] kvf_k_tag,
+    input logic [            23:0] kvf_k_pos,
+    input logic                    kvf_k_chunk,
+    input logic                    kvf_k_last,
+    input logic [DOT_WIDTH*16-1:0] kvf_k_data,
+    input logic [            31:0] kvf_k_scale,
+    input logic [            63:0] kvf_k_bscale,
+    input logic                    kvf_v_valid,
+    input logic                    kvf_v_chunk,
+    input logic [DOT_WIDTH*16-1:0] kvf_v_data,
+    input logic [            31:0] kvf_v_scale,
+    input logic [            63:0] kvf_v_bscale,
+    input logic                    kvf_fault_valid,
+    input logic [             7:0] kvf_fault_code,
+    input logic [             5:0] kvf_outst_k,
+    input logic [             5:0] kvf_outst_v,
+    input logic                    item_push,
+    input logic                    item_room,
+    input logic                    kburst_push,
+    input logic                    kburst_room,
+    input logic                    vburst_push,
+    input logic                    vburst_room,
+    input logic                    sreq_push,
+    input logic                    sreq_room,
+    input logic                    job_end_valid,
+    input logic [             1:0] job_end_tag,
+    input logic [            23:0] k_outst_tag,
+    input logic [            23:0] v_outst_tag,
+    input logic [            31:0] s_outst_tag,
+    input logic                    cmd_read,
+    input logic                    cmd_clear,
+    input logic [             8:0] cmd_addr,
+    input logic [           511:0] k_resident,
+    input logic                    vcmd_read,
+    input logic                    vcmd_clear,
+    input logic [             8:0] vcmd_addr,
+    input logic                    two_chunks,
+    input logic                    rope_pass,
+    input logic                    kvf_rec_pop,
+    input logic [             1:0] kvf_rec_rmode,
+    input logic [             1:0] kvf_rec_dtype,
+    input logic [             1:0] kvf_rec_hd,
+    input logic [             1:0] kvf_rec_bfmt
 );
 
   `include "hh_pipe.vh"
@@ -119,6 +129,9 @@ module hh_kvf_chk #(
   assert property (kvf_m_arvalid |-> kvf_m_araddr[4:0] == 0 && kvf_m_arlen < 8 && inside_4k(
       kvf_m_araddr, kvf_m_arlen, 32
   ));
+  // Scale bursts are cut at every 256 bytes.
+  a_m_ar_256 :
+  assert property (kvf_m_arvalid |-> {1'b0, kvf_m_araddr[7:5]} + kvf_m_arlen[3:0] < 4'd8);
 
   // IDS: ONE BURST PER ID AT A TIME, RETURNS ONLY ON OUTSTANDING IDS
   logic [31:0] k_busy_q;
@@ -224,7 +237,7 @@ module hh_kvf_chk #(
   a_rob_used :
   assert property (u_plan.rob_used_q <= 512);
   a_sring_used :
-  assert property (u_plan.sring_used_k_q <= 128 && u_plan.sring_used_v_q <= 128);
+  assert property (u_plan.sring_used_k_q <= 256 && u_plan.sring_used_v_q <= 256);
 
   // QUEUES
   a_item_room :
@@ -293,17 +306,26 @@ module hh_kvf_chk #(
   // No V chunk leaves otherwise. Each pass's RoPE bit is taken from its record.
   localparam int V_LONG = V_DELAY + ROPE_LAT;
 
+  // The cache layout of the pass is taken from the record as well.
   bit pass_rope_q;
-  bit rec_rope_q  [$];
+  bit rec_rope_q[$];
+  logic [5:0] pass_layout_q;
+  logic [5:0] rec_layout_q[$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_rope_q <= 1'b0;
+      pass_rope_q   <= 1'b0;
+      pass_layout_q <= '0;
       rec_rope_q.delete();
+      rec_layout_q.delete();
     end else begin
-      if (kvf_rec_pop) rec_rope_q.push_back(kvf_rec_rmode != 2'd0);
+      if (kvf_rec_pop) begin
+        rec_rope_q.push_back(kvf_rec_rmode != 2'd0);
+        rec_layout_q.push_back({kvf_rec_bfmt, kvf_rec_hd, kvf_rec_dtype});
+      end
       if (kvf_k_valid && kvf_k_kind == KIND_START && rec_rope_q.size() != 0) begin
-        pass_rope_q <= rec_rope_q.pop_front();
+        pass_rope_q   <= rec_rope_q.pop_front();
+        pass_layout_q <= rec_layout_q.pop_front();
       end
     end
   end
@@ -357,6 +379,67 @@ module hh_kvf_chk #(
   a_v_chunk :
   assert property (kvf_v_valid |-> kvf_v_chunk == v1_due);
 
+  // KEY LAYOUT
+  // The key period is the larger of the chunk count and the 128-byte beats of
+  // a key: 1, 2 and 4 cycles for BF16 at d = 64, 128 and 256, and 1, 1 and 2
+  // for 8-bit and FP4 elements. Keys of d = 256 have two chunks.
+  localparam logic [1:0] DTYPE_BF16 = 2'd0;
+  localparam logic [1:0] DTYPE_FP4 = 2'd3;
+  localparam logic [1:0] BFMT_NV = 2'd1;
+
+  wire [1:0] pass_dtype = pass_layout_q[1:0];
+  wire [1:0] pass_hd = pass_layout_q[3:2];
+  wire [1:0] pass_bfmt = pass_layout_q[5:4];
+  wire pass_fp4 = (pass_dtype == DTYPE_FP4);
+  wire k_data = kvf_k_valid && kvf_k_kind == KIND_DATA;
+  int key_period;
+
+  always_comb begin
+    if (pass_dtype == DTYPE_BF16) key_period = 1 << pass_hd;
+    else key_period = (pass_hd == 2'd2) ? 2 : 1;
+  end
+
+  a_key_period_layout :
+  assert property (k_data && !kvf_k_chunk |-> since_key_q >= key_period);
+  a_two_chunks :
+  assert property (k_data |-> two_chunks == (pass_hd == 2'd2));
+
+  // FP4 CHUNKS
+  // Element i's code is in bits 16 i + 3 to 16 i, every other bit is zero, and
+  // so are the elements past 64 at d = 64. The chunk's block scales take B bytes
+  // (d / 32 with MX, d / 16 with NV), half of them at d = 256, and the FP32
+  // scale is zero. Other passes have no block scales.
+  logic [DOT_WIDTH*16-1:0] code_mask;
+  logic [63:0] bscale_mask;
+  int scale_bytes;
+
+  always_comb begin
+    code_mask = '0;
+    for (int e = 0; e < DOT_WIDTH; e++) begin
+      if (pass_hd != 2'd0 || e < 64) code_mask[16*e+:4] = 4'hF;
+    end
+    scale_bytes = (pass_bfmt == BFMT_NV) ? (4 << pass_hd) : (2 << pass_hd);
+    if (pass_hd == 2'd2) scale_bytes = scale_bytes / 2;
+    bscale_mask = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (b < scale_bytes) bscale_mask[8*b+:8] = 8'hFF;
+    end
+  end
+
+  a_k_fp4_codes :
+  assert property (k_data && pass_fp4 |-> (kvf_k_data & ~code_mask) == '0);
+  a_v_fp4_codes :
+  assert property (kvf_v_valid && pass_fp4 |-> (kvf_v_data & ~code_mask) == '0);
+  a_k_fp4_scales :
+  assert property (k_data && pass_fp4 |-> kvf_k_scale == '0 && (kvf_k_bscale & ~bscale_mask) == '0);
+  a_v_fp4_scales :
+  assert property (kvf_v_valid && pass_fp4 |-> kvf_v_scale == '0
+                   && (kvf_v_bscale & ~bscale_mask) == '0);
+  a_k_no_bscale :
+  assert property (kvf_k_valid && !(k_data && pass_fp4) |-> kvf_k_bscale == '0);
+  a_v_no_bscale :
+  assert property (kvf_v_valid && !pass_fp4 |-> kvf_v_bscale == '0);
+
   // FAULT CODES
   a_fault_code :
   assert property (kvf_fault_valid |-> kvf_fault_code == 8'h05 || kvf_fault_code == 8'h06);
@@ -372,6 +455,12 @@ module hh_kvf_chk #(
   cover property (kvf_outst_k == 32);
   c_abort_outstanding :
   cover property (|cmd_abort && kvf_outst_k != 0);
+  c_fp4_split :
+  cover property (k_data && pass_fp4 && pass_hd == 2'd2 && kvf_k_chunk);
+  c_fp4_quarter_start :
+  cover property (k_data && pass_fp4 && pass_hd == 2'd0 && $past(
+      kvf_k_valid && kvf_k_kind == KIND_START
+  ) && kvf_k_pos[1:0] == 2'd3);
 
 endmodule
 
@@ -379,5 +468,8 @@ bind hh_kvf hh_kvf_chk #(
     .DOT_WIDTH(DOT_WIDTH)
 ) u_chk (
     .*,
-    .kvf_rec_rmode(seq_kvf_rec[R_RMODE_LSB+:RMODE_W])
+    .kvf_rec_rmode(seq_kvf_rec[R_RMODE_LSB+:RMODE_W]),
+    .kvf_rec_dtype(seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W]),
+    .kvf_rec_hd   (seq_kvf_rec[R_HD_LSB+:HD_W]),
+    .kvf_rec_bfmt (seq_kvf_rec[R_BFMT_LSB+:BFMT_W])
 );

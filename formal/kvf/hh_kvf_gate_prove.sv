@@ -28,11 +28,12 @@ module hh_kvf_gate_prove (
   wire [8:0] cmd_addr;
   wire cmd_clear;
   wire [2:0] cmd_op;
-  wire cmd_half;
+  wire [1:0] cmd_part;
   wire cmd_chunk;
   wire cmd_last;
-  wire [31:0] cmd_kscale;
-  wire [31:0] cmd_vscale;
+  wire cmd_block;
+  wire [63:0] cmd_kscale;
+  wire [63:0] cmd_vscale;
   wire two_chunks;
   wire rope_pass;
   wire job_end_valid;
@@ -75,9 +76,10 @@ module hh_kvf_gate_prove (
       .cmd_addr     (cmd_addr),
       .cmd_clear    (cmd_clear),
       .cmd_op       (cmd_op),
-      .cmd_half     (cmd_half),
+      .cmd_part     (cmd_part),
       .cmd_chunk    (cmd_chunk),
       .cmd_last     (cmd_last),
+      .cmd_block    (cmd_block),
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),

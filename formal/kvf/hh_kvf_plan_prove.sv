@@ -1,4 +1,4 @@
-// Proof harness of the reorder-buffer reservations of hh_kvf_plan at full size.
+// Proof harness of the reorder-buffer and scale-ring reservations of hh_kvf_plan at full size.
 module hh_kvf_plan_prove (
     input         clk,
     input         rst_n,
@@ -6,7 +6,7 @@ module hh_kvf_plan_prove (
     input [ 31:0] page_stride,
     input [ 31:0] scale_stride,
     input         seq_kvf_rec_valid,
-    input [714:0] seq_kvf_rec,
+    input [906:0] seq_kvf_rec,
     input         bt_page_valid,
     input [ 71:0] bt_page,
     input         burst_room,
@@ -18,6 +18,7 @@ module hh_kvf_plan_prove (
 );
 
   localparam BEATS = 512;
+  localparam RING_BEATS = 256;
 
   wire kvf_rec_pop;
   wire kvf_page_ready;
@@ -74,6 +75,27 @@ module hh_kvf_plan_prove (
     end
   end
 
+  // SCALE-RING LEDGER
+  // A run reserves the same slots in both rings from one pointer, and each
+  // ring hands them back in order.
+  reg  [7:0] salloc_q;
+  reg  [8:0] sused_k_q;
+  reg  [8:0] sused_v_q;
+  wire [8:0] run_beats = {4'd0, sreq[6:2]} + 9'd1;
+  wire [8:0] sadded = sreq_push ? run_beats : 9'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      salloc_q  <= 8'd0;
+      sused_k_q <= 9'd0;
+      sused_v_q <= 9'd0;
+    end else begin
+      salloc_q  <= salloc_q + sadded[7:0];
+      sused_k_q <= sused_k_q + sadded - {8'd0, sring_free_k};
+      sused_v_q <= sused_v_q + sadded - {8'd0, sring_free_v};
+    end
+  end
+
   // PROPERTIES
   reg started_q;
   initial started_q = 1'b0;
@@ -95,6 +117,17 @@ module hh_kvf_plan_prove (
       if (item_push) assert (item[24:16] == alloc_q);
       // the planner's own count is exact
       assert (dut.rob_used_q == used_q);
+      // a ring hands back only slots it holds
+      assume (!sring_free_k || sused_k_q != 9'd0);
+      assume (!sring_free_v || sused_v_q != 9'd0);
+      // a scale run of 1 to 32 beats is reserved with its page's item and first
+      // burst, at the ring pointer, and only when it fits in both rings
+      if (sreq_push) begin
+        assert (item_push && kburst_push);
+        assert (sreq[14:7] == salloc_q);
+        assert (sused_k_q + run_beats <= RING_BEATS && sused_v_q + run_beats <= RING_BEATS);
+      end
+      assert (dut.sring_used_k_q == sused_k_q && dut.sring_used_v_q == sused_v_q);
     end
   end
 

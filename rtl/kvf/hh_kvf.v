@@ -58,10 +58,12 @@ module hh_kvf #(
     kvf_k_last,
     kvf_k_data,
     kvf_k_scale,
+    kvf_k_bscale,
     kvf_v_valid,
     kvf_v_chunk,
     kvf_v_data,
     kvf_v_scale,
+    kvf_v_bscale,
     kvf_fault_valid,
     kvf_fault_tag,
     kvf_fault_code,
@@ -81,7 +83,7 @@ module hh_kvf #(
   localparam ITEM_W = KIND_W + TAG_W + 2 * TOFF_W + ROB_ADDR_W + POS_W;
   localparam ITEM_ROB_LSB = KIND_W + TAG_W + 2 * TOFF_W;
   localparam ITEM_FIFO_DEPTH = 64;
-  localparam SREQ_W = TAG_W + 3 + SRING_ADDR_W + ADDR_W;
+  localparam SREQ_W = TAG_W + 5 + SRING_ADDR_W + ADDR_W;
   localparam SREQ_FIFO_DEPTH = 4;
   localparam OUTST_W = 6;
   localparam SOUTST_W = 8;
@@ -89,6 +91,7 @@ module hh_kvf #(
   localparam SBEAT_W = M_DATA_W;
   localparam CHUNK_W = DOT_WIDTH * 16;
   localparam ROB_FREE_W = 5;
+  localparam SWORD_W = BSCALE_W;
 
   input clk;
   input rst_n;
@@ -155,10 +158,12 @@ module hh_kvf #(
   output kvf_k_last;
   output [CHUNK_W-1:0] kvf_k_data;
   output [FP32_W-1:0] kvf_k_scale;
+  output [BSCALE_W-1:0] kvf_k_bscale;
   output kvf_v_valid;
   output kvf_v_chunk;
   output [CHUNK_W-1:0] kvf_v_data;
   output [FP32_W-1:0] kvf_v_scale;
+  output [BSCALE_W-1:0] kvf_v_bscale;
 
   // STATUS
   output kvf_fault_valid;
@@ -395,7 +400,7 @@ module hh_kvf #(
       .outst      (kvf_outst_v)
   );
 
-  // PER-TOKEN SCALES
+  // PER-TOKEN AND BLOCK SCALES
   wire scale_pop;
   wire skey_valid;
   wire [SBEAT_W-1:0] skey_data;
@@ -520,11 +525,12 @@ module hh_kvf #(
   wire [ROB_ADDR_W-1:0] cmd_addr;
   wire cmd_clear;
   wire [LOP_W-1:0] cmd_op;
-  wire cmd_half;
+  wire [1:0] cmd_part;
   wire cmd_chunk;
   wire cmd_last;
-  wire [FP32_W-1:0] cmd_kscale;
-  wire [FP32_W-1:0] cmd_vscale;
+  wire cmd_block;
+  wire [SWORD_W-1:0] cmd_kscale;
+  wire [SWORD_W-1:0] cmd_vscale;
   wire two_chunks;
   wire rope_pass;
   reg vline_busy;
@@ -557,9 +563,10 @@ module hh_kvf #(
       .cmd_addr     (cmd_addr),
       .cmd_clear    (cmd_clear),
       .cmd_op       (cmd_op),
-      .cmd_half     (cmd_half),
+      .cmd_part     (cmd_part),
       .cmd_chunk    (cmd_chunk),
       .cmd_last     (cmd_last),
+      .cmd_block    (cmd_block),
       .cmd_kscale   (cmd_kscale),
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
@@ -604,40 +611,42 @@ module hh_kvf #(
   hh_kvf_lane #(
       .DOT_WIDTH(DOT_WIDTH)
   ) u_klane (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cmd_valid(cmd_valid),
-      .cmd_kind (cmd_kind),
-      .cmd_tag  (cmd_tag),
-      .cmd_pos  (cmd_pos),
-      .cmd_read (cmd_read),
-      .cmd_op   (cmd_op),
-      .cmd_half (cmd_half),
-      .cmd_chunk(cmd_chunk),
-      .cmd_last (cmd_last),
-      .cmd_scale(cmd_kscale),
-      .rd_data  (k_rd_data),
-      .out_valid(kvf_k_valid),
-      .out_kind (kvf_k_kind),
-      .out_tag  (kvf_k_tag),
-      .out_pos  (kvf_k_pos),
-      .out_chunk(kvf_k_chunk),
-      .out_last (kvf_k_last),
-      .out_data (kvf_k_data),
-      .out_scale(kvf_k_scale)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (cmd_valid),
+      .cmd_kind  (cmd_kind),
+      .cmd_tag   (cmd_tag),
+      .cmd_pos   (cmd_pos),
+      .cmd_read  (cmd_read),
+      .cmd_op    (cmd_op),
+      .cmd_part  (cmd_part),
+      .cmd_chunk (cmd_chunk),
+      .cmd_last  (cmd_last),
+      .cmd_block (cmd_block),
+      .cmd_scale (cmd_kscale),
+      .rd_data   (k_rd_data),
+      .out_valid (kvf_k_valid),
+      .out_kind  (kvf_k_kind),
+      .out_tag   (kvf_k_tag),
+      .out_pos   (kvf_k_pos),
+      .out_chunk (kvf_k_chunk),
+      .out_last  (kvf_k_last),
+      .out_data  (kvf_k_data),
+      .out_scale (kvf_k_scale),
+      .out_bscale(kvf_k_bscale)
   );
 
   // V DELAY LINE
   // V replays the K reads V_DELAY cycles later, plus one for a two-chunk key,
   // because V follows the key's last K chunk, and plus ROPE_LAT in a RoPE pass.
-  localparam VCMD_W = 2 + ROB_ADDR_W + LOP_W + 3 + FP32_W;
+  localparam VCMD_W = 2 + ROB_ADDR_W + LOP_W + 5 + SWORD_W;
   localparam VLINE = V_DELAY + ROPE_LAT + 1;
   localparam VTAP = V_DELAY - 1;
   localparam VTAP_ROPE = V_DELAY + ROPE_LAT - 1;
 
   reg [VCMD_W-1:0] vline_q[0:VLINE-1];
   wire [VCMD_W-1:0] vcmd_in = {
-    cmd_read, cmd_clear, cmd_addr, cmd_op, cmd_half, cmd_chunk, cmd_last, cmd_vscale
+    cmd_read, cmd_clear, cmd_addr, cmd_op, cmd_part, cmd_chunk, cmd_last, cmd_block, cmd_vscale
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -675,12 +684,13 @@ module hh_kvf #(
   end
   wire vcmd_read = vcmd[VCMD_W-1];
   wire vcmd_clear = vcmd[VCMD_W-2];
-  wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[FP32_W+3+LOP_W+:ROB_ADDR_W];
-  wire [LOP_W-1:0] vcmd_op = vcmd[FP32_W+3+:LOP_W];
-  wire vcmd_half = vcmd[FP32_W+2];
-  wire vcmd_chunk = vcmd[FP32_W+1];
-  wire vcmd_last = vcmd[FP32_W];
-  wire [FP32_W-1:0] vcmd_scale = vcmd[0+:FP32_W];
+  wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[SWORD_W+5+LOP_W+:ROB_ADDR_W];
+  wire [LOP_W-1:0] vcmd_op = vcmd[SWORD_W+5+:LOP_W];
+  wire [1:0] vcmd_part = vcmd[SWORD_W+3+:2];
+  wire vcmd_chunk = vcmd[SWORD_W+2];
+  wire vcmd_last = vcmd[SWORD_W+1];
+  wire vcmd_block = vcmd[SWORD_W];
+  wire [SWORD_W-1:0] vcmd_scale = vcmd[0+:SWORD_W];
 
   assign v_rd_en    = vcmd_read;
   assign v_rd_addr  = vcmd_addr;
@@ -696,27 +706,29 @@ module hh_kvf #(
   hh_kvf_lane #(
       .DOT_WIDTH(DOT_WIDTH)
   ) u_vlane (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cmd_valid(vcmd_read),
-      .cmd_kind (KIND_DATA),
-      .cmd_tag  ({TAG_W{1'b0}}),
-      .cmd_pos  ({POS_W{1'b0}}),
-      .cmd_read (vcmd_read),
-      .cmd_op   (vcmd_op),
-      .cmd_half (vcmd_half),
-      .cmd_chunk(vcmd_chunk),
-      .cmd_last (vcmd_last),
-      .cmd_scale(vcmd_scale),
-      .rd_data  (v_rd_data),
-      .out_valid(kvf_v_valid),
-      .out_kind (v_kind_unused),
-      .out_tag  (v_tag_unused),
-      .out_pos  (v_pos_unused),
-      .out_chunk(kvf_v_chunk),
-      .out_last (v_last_unused),
-      .out_data (kvf_v_data),
-      .out_scale(kvf_v_scale)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (vcmd_read),
+      .cmd_kind  (KIND_DATA),
+      .cmd_tag   ({TAG_W{1'b0}}),
+      .cmd_pos   ({POS_W{1'b0}}),
+      .cmd_read  (vcmd_read),
+      .cmd_op    (vcmd_op),
+      .cmd_part  (vcmd_part),
+      .cmd_chunk (vcmd_chunk),
+      .cmd_last  (vcmd_last),
+      .cmd_block (vcmd_block),
+      .cmd_scale (vcmd_scale),
+      .rd_data   (v_rd_data),
+      .out_valid (kvf_v_valid),
+      .out_kind  (v_kind_unused),
+      .out_tag   (v_tag_unused),
+      .out_pos   (v_pos_unused),
+      .out_chunk (kvf_v_chunk),
+      .out_last  (v_last_unused),
+      .out_data  (kvf_v_data),
+      .out_scale (kvf_v_scale),
+      .out_bscale(kvf_v_bscale)
   );
 
 endmodule

@@ -28,9 +28,10 @@ module hh_kvf_gate #(
     cmd_addr,
     cmd_clear,
     cmd_op,
-    cmd_half,
+    cmd_part,
     cmd_chunk,
     cmd_last,
+    cmd_block,
     cmd_kscale,
     cmd_vscale,
     two_chunks,
@@ -54,7 +55,10 @@ module hh_kvf_gate #(
   localparam I_HD_LSB = I_DTYPE_LSB + DTYPE_W;
   localparam I_SMODE_LSB = I_HD_LSB + HD_W;
   localparam I_ROPE_BIT = I_SMODE_LSB + SMODE_W;
+  localparam I_BFMT_LSB = I_ROPE_BIT + 1;
   localparam SBEAT_W = 256;
+  localparam SWORD_W = BSCALE_W;  // scale word of one chunk
+  localparam TSCALE_W = 2 * BSCALE_W;  // scale bytes of one token, 16 at most
 
   // LANE OPERATIONS
   localparam LOP_W = 3;
@@ -64,6 +68,8 @@ module hh_kvf_gate #(
   localparam [LOP_W-1:0] LOP_HOLD = 3'd3;  // keep a pair for the next flush
   localparam [LOP_W-1:0] LOP_FLUSH = 3'd4;  // emit the kept pair, keep the beat
   localparam [LOP_W-1:0] LOP_HALF = 3'd5;  // emit one 64-byte key of the beat
+  localparam [LOP_W-1:0] LOP_NIB_QUARTER = 3'd6;  // emit 32 bytes of FP4 codes
+  localparam [LOP_W-1:0] LOP_NIB_HALF = 3'd7;  // emit 64 bytes of FP4 codes
 
   // KEY LAYOUTS
   localparam LAYOUT_W = 3;
@@ -72,6 +78,9 @@ module hh_kvf_gate #(
   localparam [LAYOUT_W-1:0] LAYOUT_DUAL = 3'd2;  // 8-bit, d = 256: two beats, two chunks
   localparam [LAYOUT_W-1:0] LAYOUT_PAIR = 3'd3;  // BF16, d = 128: two beats, one chunk
   localparam [LAYOUT_W-1:0] LAYOUT_QUAD = 3'd4;  // BF16, d = 256: four beats, two chunks
+  localparam [LAYOUT_W-1:0] LAYOUT_FP4_QUARTER = 3'd5;  // FP4, d = 64: four keys per beat
+  localparam [LAYOUT_W-1:0] LAYOUT_FP4_HALF = 3'd6;  // FP4, d = 128: two keys per beat
+  localparam [LAYOUT_W-1:0] LAYOUT_FP4_SPLIT = 3'd7;  // FP4, d = 256: one beat, two chunks
 
   input clk;
   input rst_n;
@@ -100,11 +109,12 @@ module hh_kvf_gate #(
   output [ROB_ADDR_W-1:0] cmd_addr;
   output cmd_clear;
   output [LOP_W-1:0] cmd_op;
-  output cmd_half;
+  output [1:0] cmd_part;
   output cmd_chunk;
   output cmd_last;
-  output [FP32_W-1:0] cmd_kscale;
-  output [FP32_W-1:0] cmd_vscale;
+  output cmd_block;
+  output [SWORD_W-1:0] cmd_kscale;
+  output [SWORD_W-1:0] cmd_vscale;
   output two_chunks;
   output rope_pass;
   output job_end_valid;
@@ -121,12 +131,18 @@ module hh_kvf_gate #(
   wire [HD_W-1:0] head_hd = item[I_HD_LSB+:HD_W];
   wire [SMODE_W-1:0] head_smode = item[I_SMODE_LSB+:SMODE_W];
   wire head_rope = item[I_ROPE_BIT];
+  wire [BFMT_W-1:0] head_bfmt = item[I_BFMT_LSB+:BFMT_W];
 
   // PASS MODE
   reg [LAYOUT_W-1:0] layout_q;
-  reg token_scales_q;
+  reg ring_scales_q;
+  reg block_q;
+  reg [2:0] sb_log2_q;  // scale bytes per token, log2
+  reg [3:0] sb_mask_q;  // tokens per scale beat minus one
+  reg [1:0] cw_log2_q;  // scale bytes per chunk, log2
   reg rope_q;
   reg [LAYOUT_W-1:0] head_layout;
+  reg [2:0] head_sb_log2;
 
   always @(*) begin
     if (head_dtype == DTYPE_BF16) begin
@@ -134,6 +150,12 @@ module hh_kvf_gate #(
         HD_64:   head_layout = LAYOUT_SINGLE;
         HD_128:  head_layout = LAYOUT_PAIR;
         default: head_layout = LAYOUT_QUAD;
+      endcase
+    end else if (head_dtype == DTYPE_FP4) begin
+      case (head_hd)
+        HD_64:   head_layout = LAYOUT_FP4_QUARTER;
+        HD_128:  head_layout = LAYOUT_FP4_HALF;
+        default: head_layout = LAYOUT_FP4_SPLIT;
       endcase
     end else begin
       case (head_hd)
@@ -144,17 +166,38 @@ module hh_kvf_gate #(
     end
   end
 
-  reg [1:0] beats_m1;  // beats per key minus one
+  // FP4 scales are d / 32 (MX) or d / 16 (NV) bytes a token, per-token scales four.
+  always @(*) begin
+    if (head_dtype == DTYPE_FP4) begin
+      head_sb_log2 = {1'b0, head_hd} + ((head_bfmt == BFMT_NV) ? 3'd2 : 3'd1);
+    end else begin
+      head_sb_log2 = 3'd2;
+    end
+  end
+
+  reg [1:0] head_cw_log2;
+  always @(*) begin
+    case (head_sb_log2)
+      3'd1: head_cw_log2 = 2'd1;
+      3'd2: head_cw_log2 = 2'd2;
+      3'd3: head_cw_log2 = (head_layout == LAYOUT_FP4_SPLIT) ? 2'd2 : 2'd3;
+      default: head_cw_log2 = 2'd3;
+    endcase
+  end
+
+  // Cycles per key minus one. An FP4 key at d = 256 reads its one beat twice.
+  reg [1:0] beats_m1;
   always @(*) begin
     case (layout_q)
-      LAYOUT_DUAL, LAYOUT_PAIR: beats_m1 = 2'd1;
+      LAYOUT_DUAL, LAYOUT_PAIR, LAYOUT_FP4_SPLIT: beats_m1 = 2'd1;
       LAYOUT_QUAD: beats_m1 = 2'd3;
       default: beats_m1 = 2'd0;
     endcase
   end
 
-  assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD);
-  assign rope_pass  = rope_q;
+  assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD)
+      || (layout_q == LAYOUT_FP4_SPLIT);
+  assign rope_pass = rope_q;
 
   // GATE STATE
   reg [2:0] credit_q;
@@ -167,8 +210,8 @@ module hh_kvf_gate #(
   reg [TAG_W-1:0] key_tag_q;
   reg [POS_W-1:0] key_pos_q;
   reg key_drop_q;
-  reg [FP32_W-1:0] key_kscale_q;
-  reg [FP32_W-1:0] key_vscale_q;
+  reg [SWORD_W-1:0] key_kscale_q;
+  reg [SWORD_W-1:0] key_vscale_q;
 
   // Current token in the page
   wire [TOFF_W-1:0] token = page_active_q ? token_q : head_tfirst;
@@ -185,9 +228,10 @@ module hh_kvf_gate #(
   wire beat1_in = resident_k[rob_ptr_1] && resident_v[rob_ptr_1];
   wire beat2_in = resident_k[rob_ptr_2] && resident_v[rob_ptr_2];
   wire beat3_in = resident_k[rob_ptr_3] && resident_v[rob_ptr_3];
-  wire key_resident = beat0_in && (beats_m1 == 2'd0 || beat1_in)
+  wire one_beat = (beats_m1 == 2'd0) || (layout_q == LAYOUT_FP4_SPLIT);
+  wire key_resident = beat0_in && (one_beat || beat1_in)
       && (beats_m1 != 2'd3 || (beat2_in && beat3_in));
-  wire scales_ready = !token_scales_q || (skey_valid && sval_valid);
+  wire scales_ready = !ring_scales_q || (skey_valid && sval_valid);
 
   // DECISIONS
   wire idle = !key_busy_q;
@@ -213,20 +257,34 @@ module hh_kvf_gate #(
   assign job_end_valid = job_end_go;
   assign job_end_tag = head_tag;
 
-  assign scale_pop = key_go && token_scales_q && ((token[2:0] == 3'd7) || token_is_last);
+  wire [3:0] token_in_beat = token[3:0] & sb_mask_q;
+  assign scale_pop = key_go && ring_scales_q && ((token_in_beat == sb_mask_q) || token_is_last);
 
   // BEAT OPERATION
   wire [1:0] beat = key_go ? 2'd0 : beat_q;
   reg [LOP_W-1:0] op;
+  reg [1:0] part;
   reg chunk;
   reg last;
 
   always @(*) begin
     op = LOP_SINGLE;
+    part = {1'b0, token[0]};
     chunk = 1'b0;
     last = 1'b1;
     case (layout_q)
       LAYOUT_HALF: op = LOP_HALF;
+      LAYOUT_FP4_QUARTER: begin
+        op   = LOP_NIB_QUARTER;
+        part = token[1:0];
+      end
+      LAYOUT_FP4_HALF: op = LOP_NIB_HALF;
+      LAYOUT_FP4_SPLIT: begin
+        op    = LOP_NIB_HALF;
+        part  = {1'b0, beat[0]};
+        chunk = beat[0];
+        last  = beat[0];
+      end
       LAYOUT_DUAL: begin
         chunk = beat[0];
         last  = beat[0];
@@ -249,26 +307,70 @@ module hh_kvf_gate #(
     endcase
   end
 
-  // Beat release of 64-byte keys
-  wire half_advance = (layout_q != LAYOUT_HALF) || token[0] || token_is_last;
+  // Beat release of keys that share a beat. The first read of an FP4 key at d = 256
+  // keeps its beat for the second.
+  reg first_advance;
+  always @(*) begin
+    case (layout_q)
+      LAYOUT_HALF, LAYOUT_FP4_HALF: first_advance = token[0] || token_is_last;
+      LAYOUT_FP4_QUARTER: first_advance = (token[1:0] == 2'd3) || token_is_last;
+      LAYOUT_FP4_SPLIT: first_advance = 1'b0;
+      default: first_advance = 1'b1;
+    endcase
+  end
+
   wire beat_go = key_go || key_busy_q;
   wire [TAG_W-1:0] beat_tag = key_go ? head_tag : key_tag_q;
   wire beat_drop = key_go ? abort_vec[head_tag] : key_drop_q;
-  wire [FP32_W-1:0] word_kscale = skey_data[{token[2:0], 5'd0}+:FP32_W];
-  wire [FP32_W-1:0] word_vscale = sval_data[{token[2:0], 5'd0}+:FP32_W];
-  wire [FP32_W-1:0] beat_kscale = key_go ? (token_scales_q ? word_kscale : {FP32_W{1'b0}}) :
-      key_kscale_q;
-  wire [FP32_W-1:0] beat_vscale = key_go ? (token_scales_q ? word_vscale : {FP32_W{1'b0}}) :
-      key_vscale_q;
+
+  // SCALE WORDS
+  // A token's scale bytes start at a multiple of their count in the ring beat. A
+  // chunk takes all of them, or one half each for FP4 at d = 256.
+  wire [4:0] scale_byte = {1'b0, token_in_beat} << sb_log2_q;
+  // Bytes past the token's own unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SBEAT_W-1:0] kscale_shifted = skey_data >> {scale_byte, 3'd0};
+  wire [SBEAT_W-1:0] vscale_shifted = sval_data >> {scale_byte, 3'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TSCALE_W-1:0] token_kscales = kscale_shifted[TSCALE_W-1:0];
+  wire [TSCALE_W-1:0] token_vscales = vscale_shifted[TSCALE_W-1:0];
+  reg [SWORD_W-1:0] word_mask;
+
+  always @(*) begin
+    if (!ring_scales_q) begin
+      word_mask = {SWORD_W{1'b0}};
+    end else begin
+      case (cw_log2_q)
+        2'd1: word_mask = {{(SWORD_W - 16) {1'b0}}, 16'hFFFF};
+        2'd2: word_mask = {{(SWORD_W - 32) {1'b0}}, 32'hFFFF_FFFF};
+        default: word_mask = {SWORD_W{1'b1}};
+      endcase
+    end
+  end
+
+  wire split_scales = (layout_q == LAYOUT_FP4_SPLIT);
+  wire [SWORD_W-1:0] kscale_first = token_kscales[SWORD_W-1:0] & word_mask;
+  wire [SWORD_W-1:0] vscale_first = token_vscales[SWORD_W-1:0] & word_mask;
+  wire [SWORD_W-1:0] kscale_second = (cw_log2_q == 2'd2) ?
+      {{(SWORD_W - 32) {1'b0}}, token_kscales[32+:32]} : token_kscales[SWORD_W+:SWORD_W];
+  wire [SWORD_W-1:0] vscale_second = (cw_log2_q == 2'd2) ?
+      {{(SWORD_W - 32) {1'b0}}, token_vscales[32+:32]} : token_vscales[SWORD_W+:SWORD_W];
+  wire [SWORD_W-1:0] beat_kscale = key_go ? kscale_first : key_kscale_q;
+  wire [SWORD_W-1:0] beat_vscale = key_go ? vscale_first : key_vscale_q;
+
   wire [POS_W-1:0] beat_pos = key_go ? head_kpos + {{(POS_W - TOFF_W) {1'b0}}, token_index} :
       key_pos_q;
-  wire beat_advance = beat_go && (key_busy_q || half_advance);
+  wire beat_advance = beat_go && (key_busy_q || first_advance);
 
   // CONTROL STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layout_q       <= LAYOUT_SINGLE;
-      token_scales_q <= 1'b0;
+      ring_scales_q  <= 1'b0;
+      block_q        <= 1'b0;
+      sb_log2_q      <= 3'd2;
+      sb_mask_q      <= 4'd7;
+      cw_log2_q      <= 2'd2;
       rope_q         <= 1'b0;
       credit_q       <= 3'd0;
       wait_release_q <= 1'b0;
@@ -281,9 +383,13 @@ module hh_kvf_gate #(
       key_drop_q     <= 1'b0;
     end else begin
       if (start_go) begin
-        layout_q       <= head_layout;
-        token_scales_q <= (head_smode == SMODE_TOKEN);
-        rope_q         <= head_rope;
+        layout_q      <= head_layout;
+        ring_scales_q <= (head_dtype == DTYPE_FP4) || (head_smode == SMODE_TOKEN);
+        block_q       <= (head_dtype == DTYPE_FP4);
+        sb_log2_q     <= head_sb_log2;
+        sb_mask_q     <= 4'hF >> (head_sb_log2 - 3'd1);
+        cw_log2_q     <= head_cw_log2;
+        rope_q        <= head_rope;
       end
       case ({
         deq_q_loaded, start_go
@@ -321,8 +427,8 @@ module hh_kvf_gate #(
   always @(posedge clk) begin
     if (key_go) begin
       key_pos_q    <= beat_pos;
-      key_kscale_q <= beat_kscale;
-      key_vscale_q <= beat_vscale;
+      key_kscale_q <= split_scales ? kscale_second : kscale_first;
+      key_vscale_q <= split_scales ? vscale_second : vscale_first;
     end
   end
 
@@ -335,11 +441,12 @@ module hh_kvf_gate #(
   reg [POS_W-1:0] cmd_pos_q;
   reg [ROB_ADDR_W-1:0] cmd_addr_q;
   reg [LOP_W-1:0] cmd_op_q;
-  reg cmd_half_q;
+  reg [1:0] cmd_part_q;
   reg cmd_chunk_q;
   reg cmd_last_q;
-  reg [FP32_W-1:0] cmd_kscale_q;
-  reg [FP32_W-1:0] cmd_vscale_q;
+  reg cmd_block_q;
+  reg [SWORD_W-1:0] cmd_kscale_q;
+  reg [SWORD_W-1:0] cmd_vscale_q;
 
   // A dropped key is sent as a command with no read because it must still clear its beats.
   always @(posedge clk or negedge rst_n) begin
@@ -362,9 +469,10 @@ module hh_kvf_gate #(
     cmd_pos_q    <= beat_pos;
     cmd_addr_q   <= rob_ptr;
     cmd_op_q     <= op;
-    cmd_half_q   <= token[0];
+    cmd_part_q   <= part;
     cmd_chunk_q  <= chunk;
     cmd_last_q   <= last;
+    cmd_block_q  <= block_q;
     cmd_kscale_q <= beat_kscale;
     cmd_vscale_q <= beat_vscale;
   end
@@ -377,9 +485,10 @@ module hh_kvf_gate #(
   assign cmd_addr   = cmd_addr_q;
   assign cmd_clear  = cmd_clear_q;
   assign cmd_op     = cmd_op_q;
-  assign cmd_half   = cmd_half_q;
+  assign cmd_part   = cmd_part_q;
   assign cmd_chunk  = cmd_chunk_q;
   assign cmd_last   = cmd_last_q;
+  assign cmd_block  = cmd_block_q;
   assign cmd_kscale = cmd_kscale_q;
   assign cmd_vscale = cmd_vscale_q;
 

@@ -10,9 +10,10 @@ module hh_kvf_lane #(
     cmd_pos,
     cmd_read,
     cmd_op,
-    cmd_half,
+    cmd_part,
     cmd_chunk,
     cmd_last,
+    cmd_block,
     cmd_scale,
     rd_data,
     out_valid,
@@ -22,7 +23,8 @@ module hh_kvf_lane #(
     out_chunk,
     out_last,
     out_data,
-    out_scale
+    out_scale,
+    out_bscale
 );
 
   `include "hh_defs.vh"
@@ -30,6 +32,10 @@ module hh_kvf_lane #(
   localparam CHUNK_W = DOT_WIDTH * 16;
   localparam FULL_W = 2 * KV_DATA_W;  // chunk of 128 elements, reduced builds keep its low bits
   localparam HALF_BEAT_W = KV_DATA_W / 2;
+  localparam QUARTER_BEAT_W = KV_DATA_W / 4;
+  localparam NIB_W = 4;
+  localparam ELEM_W = 16;  // chunk bits per element
+  localparam SWORD_W = BSCALE_W;
   localparam LOP_W = 3;
   localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;
   localparam [LOP_W-1:0] LOP_STORE = 3'd1;
@@ -37,6 +43,8 @@ module hh_kvf_lane #(
   localparam [LOP_W-1:0] LOP_HOLD = 3'd3;
   localparam [LOP_W-1:0] LOP_FLUSH = 3'd4;
   localparam [LOP_W-1:0] LOP_HALF = 3'd5;
+  localparam [LOP_W-1:0] LOP_NIB_QUARTER = 3'd6;
+  localparam [LOP_W-1:0] LOP_NIB_HALF = 3'd7;
 
   input clk;
   input rst_n;
@@ -46,10 +54,11 @@ module hh_kvf_lane #(
   input [POS_W-1:0] cmd_pos;
   input cmd_read;
   input [LOP_W-1:0] cmd_op;
-  input cmd_half;
+  input [1:0] cmd_part;
   input cmd_chunk;
   input cmd_last;
-  input [FP32_W-1:0] cmd_scale;
+  input cmd_block;  // FP4: the scale word holds block scales
+  input [SWORD_W-1:0] cmd_scale;
   input [KV_DATA_W-1:0] rd_data;
   output out_valid;
   output [KIND_W-1:0] out_kind;
@@ -59,8 +68,9 @@ module hh_kvf_lane #(
   output out_last;
   output [CHUNK_W-1:0] out_data;
   output [FP32_W-1:0] out_scale;
+  output [SWORD_W-1:0] out_bscale;
 
-  localparam SIDE_W = KIND_W + TAG_W + POS_W + LOP_W + 3 + FP32_W;
+  localparam SIDE_W = KIND_W + TAG_W + POS_W + LOP_W + 5 + SWORD_W;
 
   // COMMAND DELAY
   // Read data lags the command by two registers (macro, then bank select).
@@ -86,18 +96,41 @@ module hh_kvf_lane #(
   end
 
   always @(posedge clk) begin
-    side_s1 <= {cmd_kind, cmd_tag, cmd_pos, cmd_op, cmd_half, cmd_chunk, cmd_last, cmd_scale};
+    side_s1 <= {
+      cmd_kind, cmd_tag, cmd_pos, cmd_op, cmd_part, cmd_chunk, cmd_last, cmd_block, cmd_scale
+    };
     side_s2 <= side_s1;
   end
 
-  wire [FP32_W-1:0] scale_s2 = side_s2[0+:FP32_W];
-  wire last_s2 = side_s2[FP32_W];
-  wire chunk_s2 = side_s2[FP32_W+1];
-  wire half_s2 = side_s2[FP32_W+2];
-  wire [LOP_W-1:0] op_s2 = side_s2[FP32_W+3+:LOP_W];
-  wire [POS_W-1:0] pos_s2 = side_s2[FP32_W+3+LOP_W+:POS_W];
-  wire [TAG_W-1:0] tag_s2 = side_s2[FP32_W+3+LOP_W+POS_W+:TAG_W];
-  wire [KIND_W-1:0] kind_s2 = side_s2[FP32_W+3+LOP_W+POS_W+TAG_W+:KIND_W];
+  wire [SWORD_W-1:0] scale_s2 = side_s2[0+:SWORD_W];
+  wire block_s2 = side_s2[SWORD_W];
+  wire last_s2 = side_s2[SWORD_W+1];
+  wire chunk_s2 = side_s2[SWORD_W+2];
+  wire [1:0] part_s2 = side_s2[SWORD_W+3+:2];
+  wire [LOP_W-1:0] op_s2 = side_s2[SWORD_W+5+:LOP_W];
+  wire [POS_W-1:0] pos_s2 = side_s2[SWORD_W+5+LOP_W+:POS_W];
+  wire [TAG_W-1:0] tag_s2 = side_s2[SWORD_W+5+LOP_W+POS_W+:TAG_W];
+  wire [KIND_W-1:0] kind_s2 = side_s2[SWORD_W+5+LOP_W+POS_W+TAG_W+:KIND_W];
+
+  // FP4 CODES
+  // Each 4-bit code of the selected bytes takes the low bits of its 16-bit element.
+  wire [HALF_BEAT_W-1:0] nib_half = part_s2[0] ? rd_data[KV_DATA_W-1:HALF_BEAT_W] :
+      rd_data[HALF_BEAT_W-1:0];
+  wire [QUARTER_BEAT_W-1:0] nib_quarter = rd_data[part_s2*QUARTER_BEAT_W+:QUARTER_BEAT_W];
+  reg [FULL_W-1:0] nib_half_chunk;
+  reg [FULL_W-1:0] nib_quarter_chunk;
+  integer e;
+
+  always @(*) begin
+    nib_half_chunk = {FULL_W{1'b0}};
+    nib_quarter_chunk = {FULL_W{1'b0}};
+    for (e = 0; e < HALF_BEAT_W / NIB_W; e = e + 1) begin
+      nib_half_chunk[e*ELEM_W+:NIB_W] = nib_half[e*NIB_W+:NIB_W];
+    end
+    for (e = 0; e < QUARTER_BEAT_W / NIB_W; e = e + 1) begin
+      nib_quarter_chunk[e*ELEM_W+:NIB_W] = nib_quarter[e*NIB_W+:NIB_W];
+    end
+  end
 
   // ASSEMBLY
   reg [KV_DATA_W-1:0] low_q;
@@ -127,8 +160,16 @@ module hh_kvf_lane #(
         emit = 1'b1;
         chunk = {
           {(FULL_W - HALF_BEAT_W) {1'b0}},
-          (half_s2 ? rd_data[KV_DATA_W-1:HALF_BEAT_W] : rd_data[HALF_BEAT_W-1:0])
+          (part_s2[0] ? rd_data[KV_DATA_W-1:HALF_BEAT_W] : rd_data[HALF_BEAT_W-1:0])
         };
+      end
+      LOP_NIB_HALF: begin
+        emit  = 1'b1;
+        chunk = nib_half_chunk;
+      end
+      LOP_NIB_QUARTER: begin
+        emit  = 1'b1;
+        chunk = nib_quarter_chunk;
       end
       default: emit = 1'b0;
     endcase
@@ -152,6 +193,7 @@ module hh_kvf_lane #(
   reg out_last_q;
   reg [CHUNK_W-1:0] out_data_q;
   reg [FP32_W-1:0] out_scale_q;
+  reg [SWORD_W-1:0] out_bscale_q;
 
   wire marker_s2 = valid_s2 && (kind_s2 != KIND_DATA);
   wire emit_s2 = marker_s2 || (valid_s2 && data_s2 && emit);
@@ -172,20 +214,25 @@ module hh_kvf_lane #(
     end
   end
 
-  // Chunk data and scale are zero outside data items.
+  // Chunk data and scales are zero outside data items. The scale word is the FP32
+  // per-token scale outside FP4 passes and the chunk's block scales in them.
+  wire chunk_out_s2 = emit_s2 && !marker_s2;
+
   always @(posedge clk) begin
-    out_pos_q   <= marker_s2 ? {POS_W{1'b0}} : pos_s2;
-    out_data_q  <= (emit_s2 && !marker_s2) ? chunk[CHUNK_W-1:0] : {CHUNK_W{1'b0}};
-    out_scale_q <= (emit_s2 && !marker_s2) ? scale_s2 : {FP32_W{1'b0}};
+    out_pos_q    <= marker_s2 ? {POS_W{1'b0}} : pos_s2;
+    out_data_q   <= chunk_out_s2 ? chunk[CHUNK_W-1:0] : {CHUNK_W{1'b0}};
+    out_scale_q  <= (chunk_out_s2 && !block_s2) ? scale_s2[FP32_W-1:0] : {FP32_W{1'b0}};
+    out_bscale_q <= (chunk_out_s2 && block_s2) ? scale_s2 : {SWORD_W{1'b0}};
   end
 
   assign out_valid = out_valid_q;
-  assign out_kind  = out_kind_q;
-  assign out_tag   = out_tag_q;
-  assign out_pos   = out_pos_q;
+  assign out_kind = out_kind_q;
+  assign out_tag = out_tag_q;
+  assign out_pos = out_pos_q;
   assign out_chunk = out_chunk_q;
-  assign out_last  = out_last_q;
-  assign out_data  = out_data_q;
+  assign out_last = out_last_q;
+  assign out_data = out_data_q;
   assign out_scale = out_scale_q;
+  assign out_bscale = out_bscale_q;
 
 endmodule

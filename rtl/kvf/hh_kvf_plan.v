@@ -43,7 +43,7 @@ module hh_kvf_plan #(
   localparam B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
   localparam BURST_W = B_OFFSET_LSB + ADDR_W;
   localparam SRING_CNT_W = SRING_ADDR_W + 1;
-  localparam SN_W = 3;
+  localparam SN_W = 5;  // scale beats of a run minus one, up to 32 beats
   localparam I_KIND_LSB = 0;
   localparam I_TAG_LSB = I_KIND_LSB + KIND_W;
   localparam I_TFIRST_LSB = I_TAG_LSB + TAG_W;
@@ -56,7 +56,7 @@ module hh_kvf_plan #(
   localparam S_RING_LSB = S_N_LSB + SN_W;
   localparam S_OFFSET_LSB = S_RING_LSB + SRING_ADDR_W;
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
-  localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W + 1;  // with the RoPE bit on top
+  localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W + 1 + BFMT_W;  // RoPE bit, block format
   localparam MODE_W = ITEM_MODE_W + PS_W + KVH_W;
   localparam PACE_W = 7;
   localparam [PACE_W-1:0] PACE_CAP = 7'd64;  // beats that may leave back to back
@@ -129,6 +129,7 @@ module hh_kvf_plan #(
   wire [MODE_W-1:0] rec_mode = {
     seq_kvf_rec[R_KVH_LSB+:KVH_W],
     seq_kvf_rec[R_PS_LSB+:PS_W],
+    seq_kvf_rec[R_BFMT_LSB+:BFMT_W],
     seq_kvf_rec[R_RMODE_LSB+:RMODE_W] != RMODE_NONE,
     seq_kvf_rec[R_SMODE_LSB+:SMODE_W],
     seq_kvf_rec[R_HD_LSB+:HD_W],
@@ -192,17 +193,24 @@ module hh_kvf_plan #(
   // SLICE GEOMETRY
   wire [DTYPE_W-1:0] dtype_s1 = mode_s1[0+:DTYPE_W];
   wire [HD_W-1:0] hd_s1 = mode_s1[DTYPE_W+:HD_W];
+  wire [BFMT_W-1:0] bfmt_s1 = mode_s1[DTYPE_W+HD_W+SMODE_W+1+:BFMT_W];
+  wire fp4_s1 = (dtype_s1 == DTYPE_FP4);
   wire [PS_W-1:0] ps_s1 = mode_s1[ITEM_MODE_W+:PS_W];
   wire [KVH_W-1:0] kvh_s1 = mode_s1[ITEM_MODE_W+PS_W+:KVH_W];
 
-  // A token is 2^(6 + hd + bf16) bytes and a beat 2^7 bytes.
-  wire [3:0] token_log2_s1 = 4'd6 + {2'b00, hd_s1} + {3'b000, dtype_s1 == DTYPE_BF16};
+  // A token is 2^(6 + hd + bf16 - fp4) bytes and a beat 2^7 bytes.
+  wire [3:0] token_log2_s1 = 4'd6 + {2'b00, hd_s1} + {3'b000, dtype_s1 == DTYPE_BF16}
+      - {3'b000, fp4_s1};
   wire [3:0] slice_log2_s1 = token_log2_s1 + 4'd4 + {2'b00, ps_s1};
   reg [BEAT_IDX_W-1:0] beat_first;
   reg [BEAT_IDX_W-1:0] beat_last;
 
   always @(*) begin
     case (token_log2_s1)
+      4'd5: begin
+        beat_first = {4'b0000, tfirst_s1[TOFF_W-1:2]};
+        beat_last  = {4'b0000, tlast_s1[TOFF_W-1:2]};
+      end
       4'd6: begin
         beat_first = {3'b000, tfirst_s1[TOFF_W-1:1]};
         beat_last  = {3'b000, tlast_s1[TOFF_W-1:1]};
@@ -224,10 +232,26 @@ module hh_kvf_plan #(
 
   wire [ADDR_W-1:0] kvh_offset = {{(ADDR_W - KVH_W) {1'b0}}, kvh_s1} << slice_log2_s1;
 
-  // Scale beats hold eight tokens, and a slice of scales starts on a beat.
-  wire [KVH_W+3-1:0] scale_beat = ({3'd0, kvh_s1} << (3'd1 + {1'b0, ps_s1}))
-      + {{KVH_W{1'b0}}, tfirst_s1[TOFF_W-1:3]};
-  wire [SN_W-1:0] scale_n = tlast_s1[TOFF_W-1:3] - tfirst_s1[TOFF_W-1:3];
+  // SCALE RUN
+  // A token has 2^sb bytes of scales: 4 per-token, d / 32 (MX) or d / 16 (NV) for FP4.
+  // A 32-byte scale beat holds 2^(5 - sb) tokens, and a run of scales starts on a beat.
+  reg [2:0] sb_log2_s1;
+
+  always @(*) begin
+    if (!fp4_s1) begin
+      sb_log2_s1 = 3'd2;
+    end else begin
+      sb_log2_s1 = {1'b0, hd_s1} + ((bfmt_s1 == BFMT_NV) ? 3'd2 : 3'd1);
+    end
+  end
+
+  wire [2:0] beat_shift_s1 = 3'd5 - sb_log2_s1;
+  wire [2:0] kvh_shift_s1 = {1'b0, ps_s1} + sb_log2_s1 - 3'd1;
+  wire [SN_W-1:0] scale_first = tfirst_s1[TOFF_W-1:1] >> (beat_shift_s1 - 3'd1);
+  wire [SN_W-1:0] scale_last = tlast_s1[TOFF_W-1:1] >> (beat_shift_s1 - 3'd1);
+  wire [KVH_W+5-1:0] scale_beat = ({5'd0, kvh_s1} << kvh_shift_s1)
+      + {{(KVH_W + 5 - SN_W) {1'b0}}, scale_first};
+  wire [SN_W-1:0] scale_n = scale_last - scale_first;
 
   // MULTIPLIERS
   // Upper product bits unused
@@ -254,7 +278,7 @@ module hh_kvf_plan #(
 
   // STAGES 2 AND 3
   localparam CARRY_W = KIND_W + TAG_W + 2 * TOFF_W + POS_W + ITEM_MODE_W + 2 * BEAT_IDX_W + ADDR_W
-      + KVH_W + 3 + SN_W;
+      + KVH_W + 5 + SN_W;
 
   wire [CARRY_W-1:0] carry_s1 = {
     kind_s1,
@@ -291,9 +315,9 @@ module hh_kvf_plan #(
 
   // STAGE 4: ADDRESSES
   wire [SN_W-1:0] scale_n_s3 = carry_s3[0+:SN_W];
-  wire [KVH_W+3-1:0] scale_beat_s3 = carry_s3[SN_W+:KVH_W+3];
-  wire [ADDR_W-1:0] kvh_offset_s3 = carry_s3[SN_W+KVH_W+3+:ADDR_W];
-  localparam CARRY4_W = CARRY_W - ADDR_W - KVH_W - 3;
+  wire [KVH_W+5-1:0] scale_beat_s3 = carry_s3[SN_W+:KVH_W+5];
+  wire [ADDR_W-1:0] kvh_offset_s3 = carry_s3[SN_W+KVH_W+5+:ADDR_W];
+  localparam CARRY4_W = CARRY_W - ADDR_W - KVH_W - 5;
 
   reg [CARRY4_W-1:0] carry_s4;
   reg [  ADDR_W-1:0] slice_base_s4;
@@ -309,10 +333,10 @@ module hh_kvf_plan #(
 
   always @(posedge clk) begin
     if (advance) begin
-      carry_s4 <= {carry_s3[CARRY_W-1:SN_W+KVH_W+3+ADDR_W], scale_n_s3};
+      carry_s4 <= {carry_s3[CARRY_W-1:SN_W+KVH_W+5+ADDR_W], scale_n_s3};
       slice_base_s4 <= {page_product[ADDR_W-13:0], 12'd0} + kvh_offset_s3;
       scale_offset_s4 <= {scale_product[ADDR_W-6:0], 5'd0}
-          + {{(ADDR_W - KVH_W - 8) {1'b0}}, scale_beat_s3, 5'd0};
+          + {{(ADDR_W - KVH_W - 10) {1'b0}}, scale_beat_s3, 5'd0};
     end
   end
 
@@ -350,7 +374,8 @@ module hh_kvf_plan #(
   reg [SRING_CNT_W-1:0] sring_used_v_q;
 
   wire s5_data = (kind_s5 == KIND_DATA);
-  wire s5_token_mode = (mode_s5[DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
+  wire s5_ring_scales = (mode_s5[0+:DTYPE_W] == DTYPE_FP4)
+      || (mode_s5[DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
 
   // BURST SPLIT AT 4 KB
   wire [BEAT_IDX_W-1:0] burst_end_4k = beat_s5 | {{(BEAT_IDX_W - BLEN_W) {1'b0}}, {BLEN_W{1'b1}}};
@@ -375,7 +400,7 @@ module hh_kvf_plan #(
   // Drop pages of aborted jobs
   wire s5_drop = s5_valid_q && s5_data && s5_first_q && abort_vec[tag_s5];
   wire s5_need_item = s5_valid_q && (!s5_data || s5_first_q) && !s5_drop;
-  wire s5_need_sreq = s5_need_item && s5_data && s5_token_mode;
+  wire s5_need_sreq = s5_need_item && s5_data && s5_ring_scales;
   wire s5_burst = s5_valid_q && s5_data && !s5_drop;
 
   wire s5_go = s5_valid_q && !s5_drop

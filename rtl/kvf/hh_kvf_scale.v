@@ -1,4 +1,4 @@
-// Per-token scale reads with the K and V scale rings.
+// Per-token and block scale reads with the K and V scale rings.
 module hh_kvf_scale (
     clk,
     rst_n,
@@ -31,7 +31,9 @@ module hh_kvf_scale (
 
   `include "hh_defs.vh"
 
-  localparam SN_W = 3;
+  parameter ROUTE_DEPTH = 128;  // bursts in flight, reduced only in proofs
+
+  localparam SN_W = 5;
   localparam S_TAG_LSB = 0;
   localparam S_N_LSB = S_TAG_LSB + TAG_W;
   localparam S_RING_LSB = S_N_LSB + SN_W;
@@ -39,7 +41,8 @@ module hh_kvf_scale (
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
   localparam SBEAT_W = M_DATA_W;
   localparam SLEFT_W = SN_W + 1;
-  localparam ROUTE_DEPTH = 128;
+  localparam BURST_BEATS = 8;  // 256 bytes
+  localparam BIDX_W = 3;  // beat within a burst
   localparam ROUTE_W = 1 + TAG_W + SRING_ADDR_W;
   localparam OUTST_W = 8;
 
@@ -80,7 +83,7 @@ module hh_kvf_scale (
   localparam ST_W = 2;
   localparam [ST_W-1:0] ST_IDLE = 2'd0;
   localparam [ST_W-1:0] ST_PREP = 2'd1;  // form the address of one ring's run
-  localparam [ST_W-1:0] ST_ISSUE = 2'd2;  // bursts, split at 4 KB
+  localparam [ST_W-1:0] ST_ISSUE = 2'd2;  // bursts, cut at every 256 bytes
   localparam [ST_W-1:0] ST_SKIP = 2'd3;  // aborted run: mark its beats resident
 
   reg [ST_W-1:0] state_q;
@@ -94,9 +97,12 @@ module hh_kvf_scale (
   reg [SRING_ADDR_W-1:0] ring_q;
 
   wire route_room;
-  wire [7:0] to_boundary = 8'd128 - {1'b0, addr_q[11:5]};
-  wire split = ({4'd0, left_q} > to_boundary);
-  wire [SLEFT_W-1:0] burst_beats = split ? to_boundary[SLEFT_W-1:0] : left_q;
+  // Cutting at every 256-byte boundary keeps bursts to eight beats and off 4 KB
+  // boundaries. A per-token run is never cut, because its stride is a multiple
+  // of 256 bytes and the run of a page is at most 256 bytes.
+  wire [BIDX_W:0] to_boundary = BURST_BEATS[BIDX_W:0] - {1'b0, addr_q[5+:BIDX_W]};
+  wire split = (left_q > {{(SLEFT_W - BIDX_W - 1) {1'b0}}, to_boundary});
+  wire [SLEFT_W-1:0] burst_beats = split ? {{(SLEFT_W - BIDX_W - 1) {1'b0}}, to_boundary} : left_q;
   wire run_aborted = abort_vec[tag_q];
 
   assign sreq_pop = (state_q == ST_IDLE) && sreq_valid;
@@ -156,7 +162,7 @@ module hh_kvf_scale (
         default: begin
           left_q <= left_q - 1'b1;
           ring_q <= ring_q + 1'b1;
-          if (left_q == 4'd1) begin
+          if (left_q == {{(SLEFT_W - 1) {1'b0}}, 1'b1}) begin
             state_q  <= ring_v_q ? ST_IDLE : ST_PREP;
             ring_v_q <= !ring_v_q;
           end
@@ -204,19 +210,19 @@ module hh_kvf_scale (
   wire r_ring_v = route_head[ROUTE_W-1];
   wire [TAG_W-1:0] r_tag = route_head[SRING_ADDR_W+:TAG_W];
   wire [SRING_ADDR_W-1:0] r_base = route_head[0+:SRING_ADDR_W];
-  reg [SN_W-1:0] r_count_q;
+  reg [BIDX_W-1:0] r_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_count_q <= {SN_W{1'b0}};
+      r_count_q <= {BIDX_W{1'b0}};
     end else if (mp_kvf_rvalid) begin
-      r_count_q <= mp_kvf_rlast ? {SN_W{1'b0}} : r_count_q + 1'b1;
+      r_count_q <= mp_kvf_rlast ? {BIDX_W{1'b0}} : r_count_q + 1'b1;
     end
   end
 
   wire r_error = (mp_kvf_rresp == AXI_RESP_SLVERR) || (mp_kvf_rresp == AXI_RESP_DECERR);
   wire r_discard = abort_vec[r_tag] || r_error;
-  wire [SRING_ADDR_W-1:0] r_addr = r_base + {{(SRING_ADDR_W - SN_W) {1'b0}}, r_count_q};
+  wire [SRING_ADDR_W-1:0] r_addr = r_base + {{(SRING_ADDR_W - BIDX_W) {1'b0}}, r_count_q};
 
   assign err_valid = mp_kvf_rvalid && r_error;
   assign err_tag   = r_tag;

@@ -339,10 +339,12 @@ module hh_top #(
   wire kvf_k_last;
   wire [DOT_WIDTH*16-1:0] kvf_k_data;
   wire [FP32_W-1:0] kvf_k_scale;
+  wire [BSCALE_W-1:0] kvf_k_bscale;
   wire kvf_v_valid;
   wire kvf_v_chunk;
   wire [DOT_WIDTH*16-1:0] kvf_v_data;
   wire [FP32_W-1:0] kvf_v_scale;
+  wire [BSCALE_W-1:0] kvf_v_bscale;
 
   wire deq_k_valid;
   wire [KIND_W-1:0] deq_k_kind;
@@ -815,10 +817,12 @@ module hh_top #(
       .kvf_k_last       (kvf_k_last),
       .kvf_k_data       (kvf_k_data),
       .kvf_k_scale      (kvf_k_scale),
+      .kvf_k_bscale     (kvf_k_bscale),
       .kvf_v_valid      (kvf_v_valid),
       .kvf_v_chunk      (kvf_v_chunk),
       .kvf_v_data       (kvf_v_data),
       .kvf_v_scale      (kvf_v_scale),
+      .kvf_v_bscale     (kvf_v_bscale),
       .kvf_fault_valid  (kvf_fault_valid),
       .kvf_fault_tag    (kvf_fault_tag),
       .kvf_fault_code   (kvf_fault_code),
@@ -882,10 +886,12 @@ module hh_top #(
       .kvf_k_last         (kvf_k_last),
       .kvf_k_data         (kvf_k_data),
       .kvf_k_scale        (kvf_k_scale),
+      .kvf_k_bscale       (kvf_k_bscale),
       .kvf_v_valid        (kvf_v_valid),
       .kvf_v_chunk        (kvf_v_chunk),
       .kvf_v_data         (kvf_v_data),
       .kvf_v_scale        (kvf_v_scale),
+      .kvf_v_bscale       (kvf_v_bscale),
       .deq_k_valid        (deq_k_valid),
       .deq_k_kind         (deq_k_kind),
       .deq_k_tag          (deq_k_tag),

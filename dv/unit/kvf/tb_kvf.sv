@@ -26,12 +26,16 @@ module tb;
   localparam int R_HD_LSB = 9;
   localparam int R_PS_LSB = 11;
   localparam int R_KVH_LSB = 21;
-  localparam int REC_W = 905;
+  localparam int R_BFMT_LSB = 905;
+  localparam int REC_W = 907;
 
   // CACHE LAYOUT CODES
   localparam int DTYPE_BF16 = 0;
   localparam int DTYPE_FP8 = 1;
   localparam int DTYPE_INT8 = 2;
+  localparam int DTYPE_FP4 = 3;
+  localparam int BFMT_MX = 0;
+  localparam int BFMT_NV = 1;
   localparam int SMODE_NONE = 0;
   localparam int SMODE_HEAD = 1;
   localparam int SMODE_TOKEN = 2;
@@ -84,9 +88,11 @@ module tb;
   logic [23:0] kvf_k_pos;
   logic [CHUNK_W-1:0] kvf_k_data;
   logic [31:0] kvf_k_scale;
+  logic [63:0] kvf_k_bscale;
   logic kvf_v_valid, kvf_v_chunk;
   logic [CHUNK_W-1:0] kvf_v_data;
   logic [31:0] kvf_v_scale;
+  logic [63:0] kvf_v_bscale;
   logic kvf_fault_valid;
   logic [1:0] kvf_fault_tag;
   logic [7:0] kvf_fault_code;
@@ -151,10 +157,12 @@ module tb;
       .kvf_k_last       (kvf_k_last),
       .kvf_k_data       (kvf_k_data),
       .kvf_k_scale      (kvf_k_scale),
+      .kvf_k_bscale     (kvf_k_bscale),
       .kvf_v_valid      (kvf_v_valid),
       .kvf_v_chunk      (kvf_v_chunk),
       .kvf_v_data       (kvf_v_data),
       .kvf_v_scale      (kvf_v_scale),
+      .kvf_v_bscale     (kvf_v_bscale),
       .kvf_fault_valid  (kvf_fault_valid),
       .kvf_fault_tag    (kvf_fault_tag),
       .kvf_fault_code   (kvf_fault_code),
@@ -186,6 +194,11 @@ module tb;
     return beat;
   endfunction
 
+  function automatic logic [7:0] mem_byte(longint unsigned addr);
+    logic [31:0] word = mem_word(addr & ~64'd3);
+    return word[8*(addr%4)+:8];
+  endfunction
+
   function automatic logic [255:0] mem_mbeat(longint unsigned addr);
     logic [255:0] beat;
     for (int w = 0; w < 8; w++) beat[w*32+:32] = mem_word(addr + 4 * w);
@@ -203,6 +216,7 @@ module tb;
   int timeout_cycles = 200000;
   bit early_release = 1'b0;
   int resets_done = 0;
+  int jobs_flushed = 0;  // jobs begun before the last reset
   bit debug = 1'b0;
 
   // LATENCY DROP SETTINGS
@@ -250,6 +264,7 @@ module tb;
     int hd;
     int ps;
     int smode;
+    int bfmt;
     int kvh;
     int tag;
     int job;
@@ -302,8 +317,16 @@ module tb;
     return p;
   endfunction
 
+  // A token of the slice is d x element bytes, and an FP4 element half a byte.
   function automatic int token_log2(int dtype, int hd);
-    return 6 + hd + ((dtype == DTYPE_BF16) ? 1 : 0);
+    return 6 + hd + ((dtype == DTYPE_BF16) ? 1 : 0) - ((dtype == DTYPE_FP4) ? 1 : 0);
+  endfunction
+
+  // Scale bytes of a token in the scale arrays: FP32 per-token scales, or B block
+  // scales of FP4, d / 32 with MX and d / 16 with NV. Zero when the pass reads none.
+  function automatic int scale_bytes(pass_t p);
+    if (p.dtype == DTYPE_FP4) return (64 << p.hd) / ((p.bfmt == BFMT_NV) ? 16 : 32);
+    return (p.smode == SMODE_TOKEN) ? 4 : 0;
   endfunction
 
   function automatic int slice_bytes(pass_t ps_rec);
@@ -320,7 +343,8 @@ module tb;
   endfunction
 
   // One pass over keys first to last of the sequence.
-  task automatic add_pass(int job, int dtype, int hd, int ps, int smode, int first, int last);
+  task automatic add_pass(int job, int dtype, int hd, int ps, int smode, int first, int last,
+                          int bfmt = 0);
     pass_t p;
     item_t it;
     key_t k;
@@ -330,11 +354,12 @@ module tb;
     p.hd = hd;
     p.ps = ps;
     p.smode = smode;
+    p.bfmt = (dtype == DTYPE_FP4) ? bfmt : 0;
     p.tag = job_tag[job];
     p.job = job;
     max_kvh = PAGE_STRIDE / slice_bytes(p) - 1;
-    if (smode == SMODE_TOKEN && (SCALE_STRIDE / (size * 4) - 1) < max_kvh) begin
-      max_kvh = SCALE_STRIDE / (size * 4) - 1;
+    if (scale_bytes(p) != 0 && (SCALE_STRIDE / (size * scale_bytes(p)) - 1) < max_kvh) begin
+      max_kvh = SCALE_STRIDE / (size * scale_bytes(p)) - 1;
     end
     if (max_kvh > 63) max_kvh = 63;
     p.kvh = (fixed_kvh >= 0) ? fixed_kvh : $urandom_range(0, max_kvh);
@@ -368,6 +393,7 @@ module tb;
       it.tlast  = (e == last / size) ? last % size : size - 1;
       it.kpos   = e * size + it.tfirst;
       stream.push_back(it);
+      need_scales(p, it.page, it.tfirst, it.tlast);
       for (int t = it.tfirst; t <= it.tlast; t++) begin
         k = '{
             kind: KIND_DATA,
@@ -450,23 +476,75 @@ module tb;
         (token << token_log2(p.dtype, p.hd));
   endfunction
 
+  // An FP4 chunk holds element i's code in bits 16 i + 3 to 16 i, element 2 j in
+  // bits 3:0 of key byte j and element 2 j + 1 in bits 7:4.
   function automatic logic [CHUNK_W-1:0] expect_chunk(longint unsigned base, pass_t p,
                                                       longint unsigned page, int token, int chunk);
     logic [CHUNK_W-1:0] data = '0;
     longint unsigned addr = token_addr(base, p, page, token);
     int bytes = 1 << token_log2(p.dtype, p.hd);
-    int chunk_bytes = (p.dtype == DTYPE_BF16) ? 256 : 128;
+    int chunk_bytes = (p.dtype == DTYPE_BF16) ? 256 : (p.dtype == DTYPE_FP4) ? 64 : 128;
     int n = (bytes < chunk_bytes) ? bytes : chunk_bytes;
+    if (p.dtype == DTYPE_FP4) begin
+      for (int i = 0; i < 2 * n; i++) begin
+        logic [7:0] b = mem_byte(addr + chunk * chunk_bytes + i / 2);
+        data[16*i+:4] = (i % 2) ? b[7:4] : b[3:0];
+      end
+      return data;
+    end
     for (int w = 0; w < n / 4; w++) begin
       data[w*32+:32] = mem_word(addr + chunk * chunk_bytes + 4 * w);
     end
     return data;
   endfunction
 
+  function automatic longint unsigned scale_addr(longint unsigned base, pass_t p,
+                                                 longint unsigned page, int token);
+    return base + page * SCALE_STRIDE + ((p.kvh * (16 << p.ps)) + token) * scale_bytes(p);
+  endfunction
+
   function automatic logic [31:0] expect_scale(longint unsigned base, pass_t p,
                                                longint unsigned page, int token);
-    if (p.smode != SMODE_TOKEN) return 32'd0;
-    return mem_word(base + page * SCALE_STRIDE + ((p.kvh * (16 << p.ps)) + token) * 4);
+    if (p.dtype == DTYPE_FP4 || p.smode != SMODE_TOKEN) return 32'd0;
+    return mem_word(scale_addr(base, p, page, token));
+  endfunction
+
+  // Byte b of a chunk's block-scale word scales its elements 32 b (MX) or 16 b (NV)
+  // onward. At d = 256 chunk 1 starts at element 128, so it takes the upper half of
+  // the token's bytes.
+  function automatic logic [63:0] expect_bscale(longint unsigned base, pass_t p,
+                                                longint unsigned page, int token, int chunk);
+    logic [63:0] word = '0;
+    int n;
+    if (p.dtype != DTYPE_FP4) return word;
+    n = (p.hd == 2) ? scale_bytes(p) / 2 : scale_bytes(p);
+    for (int b = 0; b < n; b++) begin
+      word[8*b+:8] = mem_byte(scale_addr(base, p, page, token) + chunk * n + b);
+    end
+    return word;
+  endfunction
+
+  // SCALE BEATS A PASS NEEDS
+  // Each 32-byte scale beat that holds a needed token's scales is read exactly
+  // once, and no other.
+  int scale_need[longint unsigned];  // beat address, with bit 60 for V, to its job
+  bit scale_got[longint unsigned];
+  int scale_reads = 0;
+  int scale_bursts_cut = 0;
+  int scale_run_beats[int];  // runs seen, by length in beats
+
+  function automatic void need_scales(pass_t p, longint unsigned page, int tfirst, int tlast);
+    longint unsigned first;
+    longint unsigned last;
+    if (scale_bytes(p) == 0) return;
+    for (int v = 0; v < 2; v++) begin
+      first = scale_addr(v ? VSCALE_BASE : KSCALE_BASE, p, page, tfirst) & ~64'd31;
+      last  = scale_addr(v ? VSCALE_BASE : KSCALE_BASE, p, page, tlast) & ~64'd31;
+      for (longint unsigned a = first; a <= last; a += 32) begin
+        scale_need[(longint'(v)<<60)|a] = p.job;
+      end
+      if (v == 0) scale_run_beats[int'((last-first)/32)+1]++;
+    end
   endfunction
 
   // PASS RECORDS
@@ -481,6 +559,7 @@ module tb;
       seq_kvf_rec[R_HD_LSB+:2] = passes[rec_next].hd;
       seq_kvf_rec[R_PS_LSB+:2] = passes[rec_next].ps;
       seq_kvf_rec[R_KVH_LSB+:6] = passes[rec_next].kvh;
+      seq_kvf_rec[R_BFMT_LSB+:2] = passes[rec_next].bfmt;
     end
   end
 
@@ -765,6 +844,20 @@ module tb;
           fail($sformatf("scale read outside the scale array at %h", kvf_m_araddr));
         end
         job = page_job[(kvf_m_araddr-base)/SCALE_STRIDE];
+        if (kvf_m_arlen > 7 || kvf_m_araddr[7:5] + kvf_m_arlen > 7) begin
+          fail($sformatf(
+               "scale burst at %h of %0d beats crosses 256 bytes", kvf_m_araddr, kvf_m_arlen + 1));
+        end
+        for (int i = 0; i <= kvf_m_arlen; i++) begin
+          automatic longint unsigned key = (longint'(is_v) << 60) | (kvf_m_araddr + 32 * i);
+          if (!scale_need.exists(key)) begin
+            fail($sformatf("scale beat %h read, which no key needs", kvf_m_araddr + 32 * i));
+          end else if (scale_got.exists(key)) begin
+            fail($sformatf("scale beat %h read twice", kvf_m_araddr + 32 * i));
+          end
+          scale_got[key] = 1'b1;
+          scale_reads++;
+        end
         if (job_aborted[job] && ar_shown[2] > job_abort_seen_at[job] + 1) begin
           fail($sformatf("scale read for aborted job %0d", job));
         end
@@ -860,6 +953,7 @@ module tb;
     int chunk;
     logic [CHUNK_W-1:0] data;
     logic [31:0] scale;
+    logic [63:0] bscale;
   } vexp_t;
   vexp_t v_expected[$];
 
@@ -906,14 +1000,18 @@ module tb;
           if (kvf_k_scale !== expect_scale(KSCALE_BASE, p, e.page, e.token)) begin
             fail($sformatf("K scale of key %0d differs", e.pos));
           end
+          if (kvf_k_bscale !== expect_bscale(KSCALE_BASE, p, e.page, e.token, chunk_next)) begin
+            fail($sformatf("K block scales of key %0d chunk %0d differ", e.pos, chunk_next));
+          end
           if (kvf_k_last != (chunk_next == (key_two_chunks(p) ? 1 : 0))) fail("last-chunk flag");
           if (kvf_k_last) begin
             for (int c = 0; c <= (key_two_chunks(p) ? 1 : 0); c++) begin
               vexp_t ve;
-              ve.due   = cycle + V_DELAY + c;
+              ve.due = cycle + V_DELAY + c;
               ve.chunk = c;
-              ve.data  = expect_chunk(VPOOL_BASE, p, e.page, e.token, c);
+              ve.data = expect_chunk(VPOOL_BASE, p, e.page, e.token, c);
               ve.scale = expect_scale(VSCALE_BASE, p, e.page, e.token);
+              ve.bscale = expect_bscale(VSCALE_BASE, p, e.page, e.token, c);
               v_expected.push_back(ve);
             end
             if (count_reuse) key_left.push_back(cycle);
@@ -967,6 +1065,7 @@ module tb;
             fail("V data differs");
           end
           if (kvf_v_scale !== ve.scale) fail("V scale differs");
+          if (kvf_v_bscale !== ve.bscale) fail("V block scales differ");
         end
       end else if (kvf_v_valid) begin
         fail("V chunk with no key due");
@@ -1019,6 +1118,88 @@ module tb;
         end_job(j);
       end
     end
+  endtask
+
+  // Every FP4 layout in both block formats and scale modes 0 and 1, keys of
+  // d = 64 starting and ending at every quarter of a beat, and passes of other
+  // cache types between FP4 passes of one job.
+  task automatic build_fp4_layouts();
+    int j;
+    for (int bfmt = 0; bfmt < 2; bfmt++) begin
+      for (int hd = 0; hd < 3; hd++) begin
+        j = new_job(-1, -1);
+        for (int ps = 0; ps < 3; ps++) begin
+          int size = 16 << ps;
+          int first = $urandom_range(0, 2 * size);
+          int last = first + $urandom_range(0, 3 * size);
+          add_pass(j, DTYPE_FP4, hd, ps, $urandom_range(0, 1), first, last, bfmt);
+        end
+        end_job(j);
+      end
+    end
+    for (int q = 0; q < 4; q++) begin
+      j = new_job(-1, -1);
+      for (int r = 0; r < 4; r++) begin
+        int first = 4 * $urandom_range(0, 20) + q;
+        add_pass(j, DTYPE_FP4, 0, $urandom_range(0, 2), SMODE_HEAD, first,
+                 first + 4 * $urandom_range(0, 12) + r, $urandom_range(0, 1));
+        add_pass(j, DTYPE_FP4, 0, 0, SMODE_NONE, first, first, $urandom_range(0, 1));
+      end
+      end_job(j);
+    end
+    // One-token pages and layout changes inside a job
+    for (int n = 0; n < 6; n++) begin
+      j = new_job(-1, -1);
+      add_pass(j, DTYPE_FP4, n % 3, 0, SMODE_HEAD, 15, 16 + n, n % 2);
+      add_pass(j, (n % 2) ? DTYPE_BF16 : DTYPE_FP8, n % 3, 1, (n % 2) ? SMODE_NONE : SMODE_TOKEN,
+               31, 33 + n);
+      add_pass(j, DTYPE_FP4, 2 - n % 3, 1, SMODE_NONE, 2 * n + 1, 2 * n + 1, 1 - n % 2);
+      end_job(j);
+    end
+  endtask
+
+  // Block-scale runs of every length from 1 to 32 beats, starting on and off a
+  // beat, then whole pages of every block size and page size. The bench's scale
+  // stride is not a multiple of 256, so runs start at every 32-byte offset.
+  task automatic build_fp4_scales();
+    int j;
+    j = new_job(-1, -1);
+    for (int n = 1; n <= 32; n++) begin
+      int first = 2 * $urandom_range(0, 32 - n) + (n % 2);
+      int last = first + 2 * n - 1 - (n % 2);
+      int e = $urandom_range(0, 3);
+      add_pass(j, DTYPE_FP4, 2, 2, n % 2, 64 * e + first, 64 * e + last, BFMT_NV);
+    end
+    end_job(j);
+    for (int bfmt = 0; bfmt < 2; bfmt++) begin
+      for (int hd = 0; hd < 3; hd++) begin
+        j = new_job(-1, -1);
+        for (int ps = 0; ps < 3; ps++) begin
+          int size = 16 << ps;
+          add_pass(j, DTYPE_FP4, hd, ps, SMODE_HEAD, 0, 3 * size - 1, bfmt);
+          add_pass(j, DTYPE_FP4, hd, ps, SMODE_NONE, $urandom_range(1, size - 1), $urandom_range(
+                   2 * size, 4 * size), bfmt);
+        end
+        end_job(j);
+      end
+    end
+  endtask
+
+  // Read errors on K and V pages and on both block-scale arrays of FP4 jobs.
+  task automatic build_fp4_errors();
+    int j;
+    for (int port = 0; port < 4; port++) begin
+      j = new_job(-1, -1);
+      add_pass(j, DTYPE_FP4, 1, 0, SMODE_HEAD, 0, 200, BFMT_NV);
+      end_job(j);
+      j = new_job(-1, port);
+      add_pass(j, DTYPE_FP4, port % 3, 2, SMODE_NONE, 0, 400, port % 2);
+      add_pass(j, DTYPE_FP4, 1, 0, SMODE_HEAD, 0, 100, BFMT_MX);
+      end_job(j);
+    end
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP4, 2, 1, SMODE_HEAD, 0, 200, BFMT_NV);
+    end_job(j);
   endtask
 
   task automatic build_stream(int jobs, int keys);
@@ -1149,6 +1330,23 @@ module tb;
         build_stream(3, 700);
       end
       "scales": build_scales();
+      "fp4_layouts": build_fp4_layouts();
+      "fp4_scales": build_fp4_scales();
+      "fp4_errors": begin
+        early_release = 1'b1;
+        lat_min = 50;
+        lat_max = 200;
+        build_fp4_errors();
+      end
+      "fp4_throughput": begin
+        lat_min = 200;
+        lat_max = 400;
+        gap_pct = 0;
+        arready_pct = 100;
+        stall_pct = 0;
+        order_mode = 3;
+        j_fp4_throughput();
+      end
       "abort": begin
         lat_min = 300;
         lat_max = 400;
@@ -1221,7 +1419,7 @@ module tb;
       end
     join_any
 
-    if (test_name == "throughput") begin
+    if (test_name == "throughput" || test_name == "fp4_throughput") begin
       rate = real'(keys_out) / real'(last_key_cycle - first_beat_cycle + 1);
       $display("throughput: %0d keys in %0d cycles from the first beat, %0.3f keys per cycle",
                keys_out, last_key_cycle - first_beat_cycle + 1, rate);
@@ -1241,7 +1439,8 @@ module tb;
         test_name, keys_out, num_jobs, faults_seen, rready_low[0], rready_low[1], collisions[0],
         collisions[1]);
     // The stress tests must meet the write-queue path, the throughput run need not.
-    if (test_name != "throughput" && (collisions[0] == 0 || collisions[1] == 0)) begin
+    if (test_name != "throughput" && test_name != "fp4_throughput"
+        && (collisions[0] == 0 || collisions[1] == 0)) begin
       fail("no bank collision on a port");
     end
     if (test_name == "reset" && resets_done != 1) fail("reset was not applied");
@@ -1256,6 +1455,20 @@ module tb;
       if (reused_unread[0] < REUSE_GOAL || reused_unread[1] < REUSE_GOAL) begin
         fail($sformatf("fewer than %0d K or V beats returned into an unread slot", REUSE_GOAL));
       end
+    end
+    // Every scale beat a key needs was read, unless its job was aborted or reset.
+    foreach (scale_need[key]) begin
+      automatic int j = scale_need[key];
+      if (!scale_got.exists(key) && !job_aborted[j] && j >= jobs_flushed) begin
+        fail($sformatf("scale beat %h of job %0d never read", key & 64'hFFFF_FFFF_FFFF, j));
+      end
+    end
+    $display("scale beats read: %0d, bursts cut at 256 bytes: %0d", scale_reads, scale_splits);
+    if (test_name == "fp4_scales") begin
+      for (int n = 1; n <= 32; n++) begin
+        if (!scale_run_beats.exists(n)) fail($sformatf("no scale run of %0d beats", n));
+      end
+      if (scale_splits == 0) fail("no scale run was cut");
     end
     if (test_name == "scales") begin
       $display("scale runs split at 4 KB: %0d", scale_splits);
@@ -1289,6 +1502,7 @@ module tb;
     end
     for (int t = 0; t < 4; t++) tag_live[t] = 1'b0;
     cmd_abort <= '0;
+    jobs_flushed = num_jobs;
     resets_done++;
   endtask
 
@@ -1429,6 +1643,14 @@ module tb;
       end
     end
   end
+
+  // NV at d = 128 moves 16 scale bytes per key over the M port, half of it.
+  task automatic j_fp4_throughput();
+    int j;
+    j = new_job(-1, -1);
+    add_pass(j, DTYPE_FP4, 1, 0, SMODE_HEAD, 0, 4095, BFMT_NV);
+    end_job(j);
+  endtask
 
   task automatic j_throughput();
     int j;

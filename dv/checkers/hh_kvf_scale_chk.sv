@@ -1,0 +1,261 @@
+// Scale-ring assertions of hh_kvf: reservations, run issue, beat owners and reads.
+module hh_kvf_scale_chk (
+    input logic clk,
+    input logic rst_n
+);
+
+  `include "hh_defs.vh"
+
+  localparam int RING = SRING_BEATS;
+  localparam int RING_W = SRING_ADDR_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // PLANNER RESERVATIONS
+  // A run reserves the same slots in both rings, from the allocation pointer on,
+  // and each ring hands slots back one at a time as the prefetch reads them.
+  wire reserve = hh_kvf.sreq_push;
+  wire [RING_W-1:0] reserve_slot = hh_kvf.sreq_in[TAG_W+5+:RING_W];
+  wire [5:0] reserve_beats = 6'(hh_kvf.sreq_in[TAG_W+:5]) + 6'd1;
+  wire [1:0] free_ring = {hh_kvf.sring_free_v, hh_kvf.sring_free_k};
+
+  logic [RING_W-1:0] alloc_q;
+  int used_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= '0;
+      used_q  <= '{0, 0};
+    end else begin
+      if (reserve) alloc_q <= alloc_q + RING_W'(reserve_beats);
+      for (int r = 0; r < 2; r++) begin
+        used_q[r] <= used_q[r] + (reserve ? int'(reserve_beats) : 0) - int'(free_ring[r]);
+      end
+    end
+  end
+
+  a_ring_at_alloc :
+  assert property (reserve |-> reserve_slot == alloc_q);
+  a_ring_fits :
+  assert property (reserve |-> used_q[0] + int'(reserve_beats) <= RING
+                   && used_q[1] + int'(reserve_beats) <= RING);
+  a_ring_count :
+  assert property (int'(hh_kvf.u_plan.sring_used_k_q) == used_q[0]
+                   && int'(hh_kvf.u_plan.sring_used_v_q) == used_q[1]);
+
+  // RUN ISSUE
+  // The bursts of a run read its K beats and then its V beats, each exactly
+  // once, in address order, into consecutive ring slots. A run of an aborted
+  // job may stop issuing, and its remaining slots are then marked in one by one.
+  wire pop = hh_kvf.u_scale.sreq_pop;
+  wire [ADDR_W-1:0] pop_offset = hh_kvf.sreq[TAG_W+5+RING_W+:ADDR_W];
+  wire [RING_W-1:0] pop_slot = hh_kvf.sreq[TAG_W+5+:RING_W];
+  wire [5:0] pop_beats = 6'(hh_kvf.sreq[TAG_W+:5]) + 6'd1;
+  wire ar_done = hh_kvf.kvf_m_arvalid && hh_kvf.mp_kvf_arready;
+  wire skip = hh_kvf.u_scale.skip_beat;
+  wire [5:0] ar_beats = 6'(hh_kvf.kvf_m_arlen) + 6'd1;
+
+  logic run_q;  // a run is being issued
+  logic run_v_q;  // its V half
+  logic [ADDR_W-1:0] offset_q;
+  logic [ADDR_W-1:0] next_addr_q;
+  logic [RING_W-1:0] first_slot_q;
+  logic [RING_W-1:0] next_slot_q;
+  logic [5:0] beats_q;
+  logic [5:0] left_q;
+  logic [ADDR_W-1:0] vbase_addr;
+
+  assign vbase_addr = hh_kvf.cmd_vscale_base + offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q   <= 1'b0;
+      run_v_q <= 1'b0;
+      left_q  <= '0;
+    end else begin
+      if (pop) begin
+        run_q <= 1'b1;
+        run_v_q <= 1'b0;
+        offset_q <= pop_offset;
+        next_addr_q <= hh_kvf.cmd_kscale_base + pop_offset;
+        first_slot_q <= pop_slot;
+        next_slot_q <= pop_slot;
+        beats_q <= pop_beats;
+        left_q <= pop_beats;
+      end else if (run_q && (ar_done || skip)) begin
+        logic [5:0] step;
+        step = ar_done ? ar_beats : 6'd1;
+        if (left_q == step) begin
+          run_v_q <= 1'b1;
+          run_q <= !run_v_q;
+          next_addr_q <= vbase_addr;
+          next_slot_q <= first_slot_q;
+          left_q <= beats_q;
+        end else begin
+          left_q <= left_q - step;
+          next_addr_q <= next_addr_q + ADDR_W'(32 * step);
+          next_slot_q <= next_slot_q + RING_W'(step);
+        end
+      end
+    end
+  end
+
+  a_run_after_run :
+  assert property (pop |-> !run_q);
+  a_run_issue :
+  assert property (ar_done |-> run_q && hh_kvf.u_scale.ring_v_q == run_v_q
+                   && hh_kvf.kvf_m_araddr == next_addr_q && hh_kvf.u_scale.ring_q == next_slot_q
+                   && ar_beats <= left_q);
+  a_run_skip :
+  assert property (skip |-> run_q && hh_kvf.u_scale.ring_v_q == run_v_q
+                   && hh_kvf.u_scale.ring_q == next_slot_q);
+  a_run_256 :
+  assert property (ar_done |-> ar_beats <= 8 && 6'(hh_kvf.kvf_m_araddr[7:5]) + ar_beats <= 8);
+
+  // BEAT OWNERS
+  // One ID, so bursts return in issue order. Each beat goes to the slot of its
+  // place in its burst, in the ring of its burst.
+  typedef struct {
+    logic ring_v;
+    logic [RING_W-1:0] slot;
+    logic [5:0] beats;
+  } burst_t;
+
+  burst_t open_q[$];
+  logic [5:0] beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q.delete();
+      beat_q <= '0;
+    end else begin
+      if (ar_done) open_q.push_back('{hh_kvf.u_scale.ring_v_q, hh_kvf.u_scale.ring_q, ar_beats});
+      if (hh_kvf.mp_kvf_rvalid && open_q.size() != 0) begin
+        if (beat_q + 6'd1 == open_q[0].beats) begin
+          void'(open_q.pop_front());
+          beat_q <= '0;
+        end else begin
+          beat_q <= beat_q + 6'd1;
+        end
+      end
+    end
+  end
+
+  a_beat_owner :
+  assert property (hh_kvf.mp_kvf_rvalid |-> open_q.size() != 0
+                   && hh_kvf.u_scale.r_ring_v == open_q[0].ring_v
+                   && hh_kvf.u_scale.r_addr == open_q[0].slot + RING_W'(beat_q)
+                   && hh_kvf.mp_kvf_rlast == (beat_q + 6'd1 == open_q[0].beats));
+
+  // RING SLOTS
+  // Per ring and slot, counts modulo four of reservations, arrivals (stored or
+  // marked in for an aborted run) and prefetch reads. A beat arrives only in a
+  // slot reserved for it and not yet filled, and the prefetch reads each slot
+  // once, after its beat has arrived.
+  logic [1:0] rsv_q[RING];
+  logic [1:0] arr_q[2][RING];
+  logic [1:0] rd_q[2][RING];
+  logic [1:0] store;  // a returned beat, stored or dropped
+  logic [1:0] mark;  // a slot of an aborted run marked in
+  logic [RING_W-1:0] store_slot;
+  logic [RING_W-1:0] mark_slot;
+  logic [1:0] read;
+  logic [RING_W-1:0] read_slot[2];
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      store[r] = hh_kvf.u_scale.in_valid_q && (hh_kvf.u_scale.in_ring_v_q == r[0]);
+      mark[r]  = skip && (hh_kvf.u_scale.ring_v_q == r[0]);
+    end
+    store_slot = hh_kvf.u_scale.in_addr_q;
+    mark_slot = hh_kvf.u_scale.ring_q;
+    read[0] = hh_kvf.u_scale.g_ring[0].read;
+    read[1] = hh_kvf.u_scale.g_ring[1].read;
+    read_slot[0] = hh_kvf.u_scale.g_ring[0].read_ptr_q;
+    read_slot[1] = hh_kvf.u_scale.g_ring[1].read_ptr_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < RING; s++) begin
+        rsv_q[s] <= '0;
+        for (int r = 0; r < 2; r++) begin
+          arr_q[r][s] <= '0;
+          rd_q[r][s]  <= '0;
+        end
+      end
+    end else begin
+      if (reserve) begin
+        for (int b = 0; b < int'(reserve_beats); b++) begin
+          rsv_q[RING_W'(reserve_slot+RING_W'(b))] <= rsv_q[RING_W'(reserve_slot+RING_W'(b))] + 2'd1;
+        end
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (store[r]) arr_q[r][store_slot] <= arr_q[r][store_slot] + 2'd1;
+        if (mark[r]) arr_q[r][mark_slot] <= arr_q[r][mark_slot] + 2'd1;
+        if (read[r]) rd_q[r][read_slot[r]] <= rd_q[r][read_slot[r]] + 2'd1;
+      end
+    end
+  end
+
+  // Slot checks are formed here and not in a function of the assertion, because
+  // a function reads the arrays after this cycle's updates.
+  logic [1:0] store_open;
+  logic [1:0] mark_open;
+  logic [1:0] read_open;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      store_open[r] = arr_q[r][store_slot] != rsv_q[store_slot]
+          && arr_q[r][store_slot] == rd_q[r][store_slot];
+      mark_open[r] = arr_q[r][mark_slot] != rsv_q[mark_slot]
+          && arr_q[r][mark_slot] == rd_q[r][mark_slot] && !(store[r] && store_slot == mark_slot);
+      read_open[r] = arr_q[r][read_slot[r]] != rd_q[r][read_slot[r]];
+    end
+  end
+
+  a_k_store_reserved :
+  assert property (store[0] |-> store_open[0]);
+  a_v_store_reserved :
+  assert property (store[1] |-> store_open[1]);
+  a_k_mark_reserved :
+  assert property (mark[0] |-> mark_open[0]);
+  a_v_mark_reserved :
+  assert property (mark[1] |-> mark_open[1]);
+  a_k_read_arrived :
+  assert property (read[0] |-> read_open[0]);
+  a_v_read_arrived :
+  assert property (read[1] |-> read_open[1]);
+
+  // Reservations never run more than one round ahead of the reads.
+  logic reserve_over;
+  always_comb begin
+    reserve_over = 1'b0;
+    if (reserve) begin
+      for (int b = 0; b < int'(reserve_beats); b++) begin
+        if (rsv_q[RING_W'(reserve_slot+RING_W'(b))] != rd_q[0][RING_W'(reserve_slot+RING_W'(b))]
+            || rsv_q[RING_W'(reserve_slot+RING_W'(b))] != rd_q[1][RING_W'(reserve_slot+RING_W'(b))])
+          reserve_over = 1'b1;
+      end
+    end
+  end
+
+  a_reserve_free :
+  assert property (!reserve_over);
+
+  // COVER
+  c_run_32 :
+  cover property (pop && pop_beats == 6'd32);
+  c_run_cut :
+  cover property (ar_done && ar_beats < left_q);
+  c_ring_wrap :
+  cover property (reserve && int'(reserve_slot) + int'(reserve_beats) > RING);
+
+endmodule
+
+bind hh_kvf hh_kvf_scale_chk u_scale_chk (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
