@@ -79,7 +79,37 @@ module hh_cover_chk #(
     rope_step,
     rope_delta,
     rope_acc,
-    rope_acc_next
+    rope_acc_next,
+    gate_start,
+    gate_key,
+    gate_layout,
+    gate_token,
+    k_chunk_valid_s1,
+    k_chunk_kind_s1,
+    k_chunk_valid_s2,
+    k_chunk_kind_s2,
+    v_chunk_valid_s1,
+    v_chunk_valid_s2,
+    k_fp4_s1,
+    k_bfmt_s1,
+    k_narrow_s1,
+    k_bscale_s1,
+    k_group_nan,
+    k_fp4_s2,
+    k_fold_over,
+    v_fp4_s1,
+    v_bfmt_s1,
+    v_narrow_s1,
+    v_bscale_s1,
+    v_group_nan,
+    v_fp4_s2,
+    v_fold_over,
+    sreq_pop,
+    sreq,
+    sburst_done,
+    sburst_split,
+    sburst_addr,
+    sburst_tag
 );
 
   `include "hh_defs.vh"
@@ -96,6 +126,13 @@ module hh_cover_chk #(
   localparam [DEC_EXP_W-1:0] DEC_EXP_BF16_SPECIAL = 9'd121;
   localparam [DEC_EXP_W-1:0] DEC_EXP_FP8_TOP = 9'd5;
   localparam [DEC_MAG_W-1:0] DEC_MAG_FP8_NAN = 8'd15;
+  // FP4 key layouts of hh_kvf_gate
+  localparam [2:0] LAYOUT_FP4_QUARTER = 3'd5;
+  localparam [2:0] LAYOUT_FP4_HALF = 3'd6;
+  localparam [2:0] LAYOUT_FP4_SPLIT = 3'd7;
+  localparam GROUPS = DOT_WIDTH / 16;  // 16-element groups of a chunk, one NV block each
+  localparam SN_W = 5;  // scale run length field of hh_kvf_scale's requests
+  localparam SREQ_W = TAG_W + SN_W + SRING_ADDR_W + ADDR_W;
 
   input logic clk;
   input logic rst_n;
@@ -174,6 +211,36 @@ module hh_cover_chk #(
   input logic [6:0] rope_delta;
   input logic [ROPE_PHASE_W-1:0] rope_acc;
   input logic [ROPE_PHASE_W-1:0] rope_acc_next;
+  input logic gate_start;  // hh_kvf_gate
+  input logic gate_key;
+  input logic [2:0] gate_layout;
+  input logic [TOFF_W-1:0] gate_token;
+  input logic k_chunk_valid_s1;  // hh_deq stages of the chunk decode
+  input logic [KIND_W-1:0] k_chunk_kind_s1;
+  input logic k_chunk_valid_s2;
+  input logic [KIND_W-1:0] k_chunk_kind_s2;
+  input logic v_chunk_valid_s1;
+  input logic v_chunk_valid_s2;
+  input logic k_fp4_s1;  // hh_deq_chunk of K
+  input logic [BFMT_W-1:0] k_bfmt_s1;
+  input logic k_narrow_s1;
+  input logic [BSCALE_W-1:0] k_bscale_s1;
+  input logic [DOT_WIDTH/16-1:0] k_group_nan;
+  input logic k_fp4_s2;
+  input logic [DOT_WIDTH-1:0] k_fold_over;
+  input logic v_fp4_s1;  // hh_deq_chunk of V
+  input logic [BFMT_W-1:0] v_bfmt_s1;
+  input logic v_narrow_s1;
+  input logic [BSCALE_W-1:0] v_bscale_s1;
+  input logic [DOT_WIDTH/16-1:0] v_group_nan;
+  input logic v_fp4_s2;
+  input logic [DOT_WIDTH-1:0] v_fold_over;
+  input logic sreq_pop;  // hh_kvf_scale
+  input logic [SREQ_W-1:0] sreq;
+  input logic sburst_done;
+  input logic sburst_split;
+  input logic [ADDR_W-1:0] sburst_addr;
+  input logic [TAG_W-1:0] sburst_tag;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -505,6 +572,187 @@ module hh_cover_chk #(
   c_rope_base_wraps :
   cover property (rope_f_we && rope_base_wraps);
 
+  // FP4 JOBS
+  wire job_fp4 = job_keys && (job_dtype == DTYPE_FP4);
+  wire [BFMT_W-1:0] job_bfmt = cmd_job[J_BFMT_LSB+:BFMT_W];
+
+  c_fp4_mx :
+  cover property (job_fp4 && job_bfmt == BFMT_MX);
+  c_fp4_nv :
+  cover property (job_fp4 && job_bfmt == BFMT_NV);
+  c_fp4_scale_none :
+  cover property (job_fp4 && job_smode == SMODE_NONE);
+  c_fp4_scale_head :
+  cover property (job_fp4 && job_smode == SMODE_HEAD);
+
+  // FP4 KEY LAYOUTS AT THE GATE
+  // The first key of a pass may sit at any quarter of a beat at d = 64 and at
+  // either half at d = 128.
+  logic pass_first_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_first_q <= 1'b0;
+    else if (gate_start) pass_first_q <= 1'b1;
+    else if (gate_key) pass_first_q <= 1'b0;
+  end
+
+  wire gate_quarter = gate_key && (gate_layout == LAYOUT_FP4_QUARTER);
+  wire gate_half = gate_key && (gate_layout == LAYOUT_FP4_HALF);
+
+  c_fp4_four_keys_a_beat :
+  cover property (gate_quarter);
+  c_fp4_two_keys_a_beat :
+  cover property (gate_half);
+  c_fp4_one_key_a_beat :
+  cover property (gate_key && gate_layout == LAYOUT_FP4_SPLIT);
+  c_fp4_start_quarter_0 :
+  cover property (gate_quarter && pass_first_q && gate_token[1:0] == 2'd0);
+  c_fp4_start_quarter_1 :
+  cover property (gate_quarter && pass_first_q && gate_token[1:0] == 2'd1);
+  c_fp4_start_quarter_2 :
+  cover property (gate_quarter && pass_first_q && gate_token[1:0] == 2'd2);
+  c_fp4_start_quarter_3 :
+  cover property (gate_quarter && pass_first_q && gate_token[1:0] == 2'd3);
+  c_fp4_start_half_1 :
+  cover property (gate_half && pass_first_q && gate_token[0]);
+
+  // FP4 BLOCK SCALES AT HH_DEQ
+  // Chunk data items only, in the used groups of the chunk
+  wire  k_data_s1 = k_chunk_valid_s1 && (k_chunk_kind_s1 == KIND_DATA) && k_fp4_s1;
+  wire  v_data_s1 = v_chunk_valid_s1 && v_fp4_s1;
+  wire  k_data_s2 = k_chunk_valid_s2 && (k_chunk_kind_s2 == KIND_DATA) && k_fp4_s2;
+  wire  v_data_s2 = v_chunk_valid_s2 && v_fp4_s2;
+  wire  k_nv = (k_bfmt_s1 == BFMT_NV);
+  wire  v_nv = (v_bfmt_s1 == BFMT_NV);
+
+  logic k_zero_scale;
+  logic v_zero_scale;
+  logic k_negative_scale;
+  logic v_negative_scale;
+  always_comb begin
+    k_zero_scale = 1'b0;
+    v_zero_scale = 1'b0;
+    k_negative_scale = 1'b0;
+    v_negative_scale = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [7:0] k_code;
+      logic [7:0] v_code;
+      k_code = k_bscale_s1[g*8+:8];
+      v_code = v_bscale_s1[g*8+:8];
+      if (!k_narrow_s1 || g < GROUPS / 2) begin
+        if (k_code[6:0] == 7'h00) k_zero_scale = 1'b1;
+        if (k_code[7] && k_code[6:0] != 7'h00 && k_code[6:0] != 7'h7F) k_negative_scale = 1'b1;
+      end
+      if (!v_narrow_s1 || g < GROUPS / 2) begin
+        if (v_code[6:0] == 7'h00) v_zero_scale = 1'b1;
+        if (v_code[7] && v_code[6:0] != 7'h00 && v_code[6:0] != 7'h7F) v_negative_scale = 1'b1;
+      end
+    end
+  end
+
+  c_fp4_k_mx_scale_255 :
+  cover property (k_data_s1 && !k_nv && k_group_nan != '0);
+  c_fp4_v_mx_scale_255 :
+  cover property (v_data_s1 && !v_nv && v_group_nan != '0);
+  c_fp4_k_nv_scale_nan :
+  cover property (k_data_s1 && k_nv && k_group_nan != '0);
+  c_fp4_v_nv_scale_nan :
+  cover property (v_data_s1 && v_nv && v_group_nan != '0);
+  c_fp4_k_fold_over :
+  cover property (k_data_s2 && k_fold_over != '0);
+  c_fp4_v_fold_over :
+  cover property (v_data_s2 && v_fold_over != '0);
+  c_fp4_nv_zero_scale :
+  cover property ((k_data_s1 && k_nv && k_zero_scale) || (v_data_s1 && v_nv && v_zero_scale));
+  c_fp4_nv_negative_scale :
+  cover property ((k_data_s1 && k_nv && k_negative_scale) ||
+                  (v_data_s1 && v_nv && v_negative_scale));
+
+  // FP4 SCALE RUNS AT HH_KVF_SCALE
+  // A run of n + 1 beats from ring beat r wraps the 256-beat ring past r + n = 255.
+  logic [NUM_TAGS-1:0] fp4_tag_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fp4_tag_q <= '0;
+    else if (job_take) fp4_tag_q[job_tag] <= (job_dtype == DTYPE_FP4) && (job_type != JOB_MERGE);
+  end
+
+  wire [TAG_W-1:0] sreq_tag = sreq[0+:TAG_W];
+  wire [SN_W-1:0] sreq_n = sreq[TAG_W+:SN_W];
+  wire [SRING_ADDR_W-1:0] sreq_ring = sreq[TAG_W+SN_W+:SRING_ADDR_W];
+  wire fp4_run = sreq_pop && fp4_tag_q[sreq_tag];
+  wire [5:0] fp4_run_beats = {1'b0, sreq_n} + 6'd1;
+
+  c_fp4_run_1_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd1);
+  c_fp4_run_2_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd2);
+  c_fp4_run_3_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd3);
+  c_fp4_run_4_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd4);
+  c_fp4_run_5_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd5);
+  c_fp4_run_6_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd6);
+  c_fp4_run_7_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd7);
+  c_fp4_run_8_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd8);
+  c_fp4_run_9_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd9);
+  c_fp4_run_10_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd10);
+  c_fp4_run_11_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd11);
+  c_fp4_run_12_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd12);
+  c_fp4_run_13_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd13);
+  c_fp4_run_14_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd14);
+  c_fp4_run_15_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd15);
+  c_fp4_run_16_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd16);
+  c_fp4_run_17_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd17);
+  c_fp4_run_18_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd18);
+  c_fp4_run_19_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd19);
+  c_fp4_run_20_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd20);
+  c_fp4_run_21_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd21);
+  c_fp4_run_22_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd22);
+  c_fp4_run_23_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd23);
+  c_fp4_run_24_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd24);
+  c_fp4_run_25_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd25);
+  c_fp4_run_26_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd26);
+  c_fp4_run_27_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd27);
+  c_fp4_run_28_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd28);
+  c_fp4_run_29_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd29);
+  c_fp4_run_30_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd30);
+  c_fp4_run_31_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd31);
+  c_fp4_run_32_beats :
+  cover property (fp4_run && fp4_run_beats == 6'd32);
+
+  c_fp4_run_wraps_ring :
+  cover property (fp4_run && ({1'b0, sreq_ring} + {4'd0, sreq_n}) >= 9'd256);
+  // A burst cut at a 4 KB boundary with more of its run left
+  c_fp4_run_split_4k :
+  cover property (sburst_done && fp4_tag_q[sburst_tag] && sburst_split &&
+                  sburst_addr[11:8] == 4'hF);
+
   // NON-FINITE KEY OVER A QUERY GROUP
   c_nonfinite_key_group :
   cover property (score_valid && score_kind == KIND_DATA && score_knonfinite && (&score_attend));
@@ -719,5 +967,35 @@ bind hh_top hh_cover_chk #(
     .rope_step(u_rope.g_lane[0].u_lane.u_phase.key_en),
     .rope_delta(u_rope.g_lane[0].u_lane.u_phase.key_delta),
     .rope_acc(u_rope.g_lane[0].u_lane.u_phase.u_step.a),
-    .rope_acc_next(u_rope.g_lane[0].u_lane.u_phase.u_step.sum)
+    .rope_acc_next(u_rope.g_lane[0].u_lane.u_phase.u_step.sum),
+    .gate_start(u_kvf.u_gate.start_go),
+    .gate_key(u_kvf.u_gate.key_go),
+    .gate_layout(u_kvf.u_gate.layout_q),
+    .gate_token(u_kvf.u_gate.token),
+    .k_chunk_valid_s1(u_deq.deq_k_valid_s1),
+    .k_chunk_kind_s1(u_deq.deq_k_kind_s1),
+    .k_chunk_valid_s2(u_deq.deq_k_valid_s2),
+    .k_chunk_kind_s2(u_deq.deq_k_kind_s2),
+    .v_chunk_valid_s1(u_deq.deq_v_valid_s1),
+    .v_chunk_valid_s2(u_deq.deq_v_valid_s2),
+    .k_fp4_s1(u_deq.u_k_chunk.fp4_s1),
+    .k_bfmt_s1(u_deq.u_k_chunk.bfmt_s1),
+    .k_narrow_s1(u_deq.u_k_chunk.narrow_s1),
+    .k_bscale_s1(u_deq.u_k_chunk.bscale_s1),
+    .k_group_nan(u_deq.u_k_chunk.group_nan),
+    .k_fp4_s2(u_deq.u_k_chunk.fp4_s2),
+    .k_fold_over(u_deq.u_k_chunk.fold_over),
+    .v_fp4_s1(u_deq.u_v_chunk.fp4_s1),
+    .v_bfmt_s1(u_deq.u_v_chunk.bfmt_s1),
+    .v_narrow_s1(u_deq.u_v_chunk.narrow_s1),
+    .v_bscale_s1(u_deq.u_v_chunk.bscale_s1),
+    .v_group_nan(u_deq.u_v_chunk.group_nan),
+    .v_fp4_s2(u_deq.u_v_chunk.fp4_s2),
+    .v_fold_over(u_deq.u_v_chunk.fold_over),
+    .sreq_pop(u_kvf.u_scale.sreq_pop),
+    .sreq(u_kvf.u_scale.sreq),
+    .sburst_done(u_kvf.u_scale.ar_done),
+    .sburst_split(u_kvf.u_scale.split),
+    .sburst_addr(u_kvf.u_scale.addr_q),
+    .sburst_tag(u_kvf.u_scale.tag_q)
 );

@@ -15,7 +15,7 @@ memory_map
 opt_clean
 cd hh_deq_qload
 expose -dff
-select -assert-count 167 o:*
+select -assert-count 175 o:*
 cd ..
 rename hh_deq_qload hh_deq_qload_gold
 design -stash gold
@@ -28,7 +28,7 @@ memory_map
 opt_clean
 cd hh_deq_qload
 expose -dff
-select -assert-count 167 o:*
+select -assert-count 175 o:*
 cd ..
 rename hh_deq_qload hh_deq_qload_gate
 design -stash gate

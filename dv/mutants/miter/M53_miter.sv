@@ -18,7 +18,7 @@ module M53_miter (
   input rst_n;
   input [3:0] cmd_abort;
   input seq_deq_rec_valid;
-  input [904:0] seq_deq_rec;
+  input [906:0] seq_deq_rec;
   input mp_deq_arready;
   input mp_deq_rvalid;
   input [255:0] mp_deq_rdata;
@@ -67,6 +67,8 @@ module M53_miter (
   wire [31:0] gold_deq_ld_smscale, gate_deq_ld_smscale;
   wire [31:0] gold_deq_ld_kscale, gate_deq_ld_kscale;
   wire [31:0] gold_deq_ld_vscale, gate_deq_ld_vscale;
+  wire [1:0] gold_deq_ld_bfmt, gate_deq_ld_bfmt;
+  wire [1:0] gold_deq_ld_hd, gate_deq_ld_hd;
   wire gold_deq_fault_valid, gate_deq_fault_valid;
   wire [1:0] gold_deq_fault_tag, gate_deq_fault_tag;
   wire [7:0] gold_deq_fault_code, gate_deq_fault_code;
@@ -122,6 +124,8 @@ module M53_miter (
   wire [31:0] gold_deq_ld_smscale_q, gate_deq_ld_smscale_q;
   wire [31:0] gold_deq_ld_kscale_q, gate_deq_ld_kscale_q;
   wire [31:0] gold_deq_ld_vscale_q, gate_deq_ld_vscale_q;
+  wire [1:0] gold_deq_ld_bfmt_q, gate_deq_ld_bfmt_q;
+  wire [1:0] gold_deq_ld_hd_q, gate_deq_ld_hd_q;
   wire gold_deq_fault_valid_q, gate_deq_fault_valid_q;
   wire [1:0] gold_deq_fault_tag_q, gate_deq_fault_tag_q;
   wire [7:0] gold_deq_fault_code_q, gate_deq_fault_code_q;
@@ -196,6 +200,10 @@ module M53_miter (
   wire [1:0] gold_deq_slot_smode_q_1_, gate_deq_slot_smode_q_1_;
   wire [1:0] gold_deq_slot_dtype_q_0_, gate_deq_slot_dtype_q_0_;
   wire [1:0] gold_deq_slot_dtype_q_1_, gate_deq_slot_dtype_q_1_;
+  wire [1:0] gold_deq_slot_bfmt_q_0_, gate_deq_slot_bfmt_q_0_;
+  wire [1:0] gold_deq_slot_bfmt_q_1_, gate_deq_slot_bfmt_q_1_;
+  wire [1:0] gold_deq_slot_hd_q_0_, gate_deq_slot_hd_q_0_;
+  wire [1:0] gold_deq_slot_hd_q_1_, gate_deq_slot_hd_q_1_;
 
   hh_deq_qload_gold u_gold (
       .clk(clk),
@@ -247,6 +255,8 @@ module M53_miter (
       .deq_ld_smscale(gold_deq_ld_smscale),
       .deq_ld_kscale(gold_deq_ld_kscale),
       .deq_ld_vscale(gold_deq_ld_vscale),
+      .deq_ld_bfmt(gold_deq_ld_bfmt),
+      .deq_ld_hd(gold_deq_ld_hd),
       .deq_fault_valid(gold_deq_fault_valid),
       .deq_fault_tag(gold_deq_fault_tag),
       .deq_fault_code(gold_deq_fault_code),
@@ -302,6 +312,8 @@ module M53_miter (
       .deq_ld_smscale_q(gold_deq_ld_smscale_q),
       .deq_ld_kscale_q(gold_deq_ld_kscale_q),
       .deq_ld_vscale_q(gold_deq_ld_vscale_q),
+      .deq_ld_bfmt_q(gold_deq_ld_bfmt_q),
+      .deq_ld_hd_q(gold_deq_ld_hd_q),
       .deq_fault_valid_q(gold_deq_fault_valid_q),
       .deq_fault_tag_q(gold_deq_fault_tag_q),
       .deq_fault_code_q(gold_deq_fault_code_q),
@@ -375,7 +387,11 @@ module M53_miter (
       .\deq_slot_smode_q[0] (gold_deq_slot_smode_q_0_),
       .\deq_slot_smode_q[1] (gold_deq_slot_smode_q_1_),
       .\deq_slot_dtype_q[0] (gold_deq_slot_dtype_q_0_),
-      .\deq_slot_dtype_q[1] (gold_deq_slot_dtype_q_1_)
+      .\deq_slot_dtype_q[1] (gold_deq_slot_dtype_q_1_),
+      .\deq_slot_bfmt_q[0] (gold_deq_slot_bfmt_q_0_),
+      .\deq_slot_bfmt_q[1] (gold_deq_slot_bfmt_q_1_),
+      .\deq_slot_hd_q[0] (gold_deq_slot_hd_q_0_),
+      .\deq_slot_hd_q[1] (gold_deq_slot_hd_q_1_)
   );
 
   hh_deq_qload_gate u_gate (
@@ -428,6 +444,8 @@ module M53_miter (
       .deq_ld_smscale(gate_deq_ld_smscale),
       .deq_ld_kscale(gate_deq_ld_kscale),
       .deq_ld_vscale(gate_deq_ld_vscale),
+      .deq_ld_bfmt(gate_deq_ld_bfmt),
+      .deq_ld_hd(gate_deq_ld_hd),
       .deq_fault_valid(gate_deq_fault_valid),
       .deq_fault_tag(gate_deq_fault_tag),
       .deq_fault_code(gate_deq_fault_code),
@@ -483,6 +501,8 @@ module M53_miter (
       .deq_ld_smscale_q(gate_deq_ld_smscale_q),
       .deq_ld_kscale_q(gate_deq_ld_kscale_q),
       .deq_ld_vscale_q(gate_deq_ld_vscale_q),
+      .deq_ld_bfmt_q(gate_deq_ld_bfmt_q),
+      .deq_ld_hd_q(gate_deq_ld_hd_q),
       .deq_fault_valid_q(gate_deq_fault_valid_q),
       .deq_fault_tag_q(gate_deq_fault_tag_q),
       .deq_fault_code_q(gate_deq_fault_code_q),
@@ -556,7 +576,11 @@ module M53_miter (
       .\deq_slot_smode_q[0] (gate_deq_slot_smode_q_0_),
       .\deq_slot_smode_q[1] (gate_deq_slot_smode_q_1_),
       .\deq_slot_dtype_q[0] (gate_deq_slot_dtype_q_0_),
-      .\deq_slot_dtype_q[1] (gate_deq_slot_dtype_q_1_)
+      .\deq_slot_dtype_q[1] (gate_deq_slot_dtype_q_1_),
+      .\deq_slot_bfmt_q[0] (gate_deq_slot_bfmt_q_0_),
+      .\deq_slot_bfmt_q[1] (gate_deq_slot_bfmt_q_1_),
+      .\deq_slot_hd_q[0] (gate_deq_slot_hd_q_0_),
+      .\deq_slot_hd_q[1] (gate_deq_slot_hd_q_1_)
   );
 
   // RESET FIRST, BOTH COPIES FROM THE SAME POWER-UP STATE
@@ -618,6 +642,8 @@ module M53_miter (
       assume (gold_deq_ld_smscale_q == gate_deq_ld_smscale_q);
       assume (gold_deq_ld_kscale_q == gate_deq_ld_kscale_q);
       assume (gold_deq_ld_vscale_q == gate_deq_ld_vscale_q);
+      assume (gold_deq_ld_bfmt_q == gate_deq_ld_bfmt_q);
+      assume (gold_deq_ld_hd_q == gate_deq_ld_hd_q);
       assume (gold_deq_fault_valid_q == gate_deq_fault_valid_q);
       assume (gold_deq_fault_tag_q == gate_deq_fault_tag_q);
       assume (gold_deq_fault_code_q == gate_deq_fault_code_q);
@@ -692,6 +718,10 @@ module M53_miter (
       assume (gold_deq_slot_smode_q_1_ == gate_deq_slot_smode_q_1_);
       assume (gold_deq_slot_dtype_q_0_ == gate_deq_slot_dtype_q_0_);
       assume (gold_deq_slot_dtype_q_1_ == gate_deq_slot_dtype_q_1_);
+      assume (gold_deq_slot_bfmt_q_0_ == gate_deq_slot_bfmt_q_0_);
+      assume (gold_deq_slot_bfmt_q_1_ == gate_deq_slot_bfmt_q_1_);
+      assume (gold_deq_slot_hd_q_0_ == gate_deq_slot_hd_q_0_);
+      assume (gold_deq_slot_hd_q_1_ == gate_deq_slot_hd_q_1_);
     end
   end
 
@@ -737,6 +767,8 @@ module M53_miter (
       assert (gold_deq_ld_smscale == gate_deq_ld_smscale);
       assert (gold_deq_ld_kscale == gate_deq_ld_kscale);
       assert (gold_deq_ld_vscale == gate_deq_ld_vscale);
+      assert (gold_deq_ld_bfmt == gate_deq_ld_bfmt);
+      assert (gold_deq_ld_hd == gate_deq_ld_hd);
       assert (gold_deq_fault_valid == gate_deq_fault_valid);
       assert (gold_deq_fault_tag == gate_deq_fault_tag);
       assert (gold_deq_fault_code == gate_deq_fault_code);
@@ -791,6 +823,8 @@ module M53_miter (
       assert (gold_deq_ld_smscale_q == gate_deq_ld_smscale_q);
       assert (gold_deq_ld_kscale_q == gate_deq_ld_kscale_q);
       assert (gold_deq_ld_vscale_q == gate_deq_ld_vscale_q);
+      assert (gold_deq_ld_bfmt_q == gate_deq_ld_bfmt_q);
+      assert (gold_deq_ld_hd_q == gate_deq_ld_hd_q);
       assert (gold_deq_fault_valid_q == gate_deq_fault_valid_q);
       assert (gold_deq_fault_tag_q == gate_deq_fault_tag_q);
       assert (gold_deq_fault_code_q == gate_deq_fault_code_q);
@@ -865,6 +899,10 @@ module M53_miter (
       assert (gold_deq_slot_smode_q_1_ == gate_deq_slot_smode_q_1_);
       assert (gold_deq_slot_dtype_q_0_ == gate_deq_slot_dtype_q_0_);
       assert (gold_deq_slot_dtype_q_1_ == gate_deq_slot_dtype_q_1_);
+      assert (gold_deq_slot_bfmt_q_0_ == gate_deq_slot_bfmt_q_0_);
+      assert (gold_deq_slot_bfmt_q_1_ == gate_deq_slot_bfmt_q_1_);
+      assert (gold_deq_slot_hd_q_0_ == gate_deq_slot_hd_q_0_);
+      assert (gold_deq_slot_hd_q_1_ == gate_deq_slot_hd_q_1_);
       if (gold_deq_state_q == ST_ISSUE) assert (gold_deq_cur_freq_due_q == gate_deq_cur_freq_due_q);
     end
   end
