@@ -25,6 +25,12 @@ reference model Python.
   partition jobs and merge jobs, which may run on another instance.
 - Head dimension 64, 128 or 256. Key-value cache in BF16, FP8 E4M3 or INT8 with
   per-head or per-token scales, in pages of 16, 32 or 64 tokens.
+- Block-scaled FP4 E2M1 caches, two elements a byte: MX blocks of 32 elements
+  with an E8M0 scale and NV blocks of 16 with an E4M3 scale, read from the
+  scale arrays through the scale rings, with or without a per-head FP32
+  scale. `hh_deq` folds each block scale into its elements exactly, so the
+  units behind it see no block, and jobs of the other cache types keep their
+  results bit for bit.
 - Two 1024-bit AXI4 read managers for K and V pages (32 outstanding bursts
   each, out-of-order and interleaved returns, 64 KB reorder buffers in SRAM
   macros), a 256-bit AXI4 manager for everything else, an AXI4-Lite register
@@ -121,17 +127,24 @@ These run outside CI. The tools each step uses are listed in
 | RoPE decode, d = 128, BF16 cache, stream | 0.45 | 0.456 | `make test` (`perf_rope_bf16`, seed 155) |
 | RoPE decode, d = 256, FP8, stream | 0.45 | 0.4528 | `make test` (`perf_rope_d256`, seed 156) |
 | RoPE tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.918 | `make test` (`perf_rope_tree_g1`, seed 157) |
+| FP4 MX decode stream, d = 128, G = 8, 4,096 keys | 0.90 | 0.954 | `make test` (`fp4_perf_mx_stream`, seed 211) |
+| FP4 NV decode stream, d = 128, G = 8, 4,096 keys | 0.90 | 0.950 | `make test` (`fp4_perf_nv_stream`, seed 212) |
+| FP4 NV, one job over 8 KV heads | 0.90 | 0.950 | `make test` (`fp4_perf_nv_heads`, seed 213) |
+| FP4 NV decode stream, d = 256 | 0.45 | 0.483 | `make test` (`fp4_perf_nv_d256`, seed 214) |
+| FP4 NV prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.891 | `make test` (`fp4_perf_nv_prefill`, seed 215) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
 | accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
 | accuracy of RoPE jobs: 16K keys, G = 8, both pair styles, R = d, d/2 and d/4, d = 64, 128 and 256, BF16, FP8 and INT8 (per-head and per-token scales), spreads 10 to 40, half of them ending at position 2^24 - 2, whole and split | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 4.7e-5, worst element 5.6e-5 | `make accuracy` |
 | accuracy of RoPE, the review's RP-3 case just inside the per-pair bound, and outside it | as above inside, reported outside | 5.4e-5 inside, 0.462 outside | `make accuracy` |
+| accuracy of FP4 jobs: MX and NV, d = 64, 128 and 256, scale modes 0 and 1 (8 combinations), 4K and 16K keys, spreads 10 to 40, block scales 2^-3 to 2^3 across each key, whole and split | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 1.7e-5, worst element 1.7e-5 | `make accuracy` |
+| accuracy of FP4, the review's FP-1 case just inside the chunk condition, and outside it | as above inside, reported outside | 2.5e-14 inside, 1.0 outside | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
-| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,205 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`) |
-| line and branch coverage from a random initial state, and the 105 cover points | 90 % | 99.5 % lines, 99.3 % branches, 105 points hit | `make coverage` |
+| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`) |
+| line and branch coverage from a random initial state, and the 159 cover points | 90 % | 99.6 % lines, 99.4 % branches, 159 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
-| mutants | every row killed or proved, at most 2 waived | 57 rows: 41 killed, 14 proved equivalent (M24, M31, M39, M41, M42, M45 and M55 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of this tree; the 23 RoPE tests on new seeds 301 to 310, on the RTL before its last clean-ups (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 230 RoPE runs 216 passed, and the other 14, unit-bench runs that stopped on a build error while the unit's files were being edited, passed when run again | `make soak SOAK_SEEDS=303`, `make soak SOAK_SEEDS=301-310 ONLY=rope` |
+| mutants | every row killed or proved, at most 2 waived | 69 rows: 50 killed, 17 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72 and M76 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of release 1.2; the seeded FP4 tests but the throughput runs, and the FP4 unit tests, on new seeds 301 to 305, on the FP4 RTL before its last fix (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 115 FP4 runs 113 passed, and the other two, two seeds of `deq_unit_codes` that wrote one vector file side by side, passed alone (each seed now has its own file). The tests added to the list for the review of release 1.2 were run on a few new seeds each, not soaked | `make soak SOAK_SEEDS=303`; the FP4 runs by the test runner on those seeds (`dv/run_tests.py --seed`) |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -142,17 +155,17 @@ seeds land within about half a percent.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,637,176 cells (926,864 registers), area 1,031,908 µm², worst setup slack 0 ps | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,636,862 cells (929,411 registers), area 1,039,956 µm², worst setup slack +1 ps (release 1.2: 6,637,176 cells, 0 ps) | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
-| `hh_score` flat, 3,000 ps | 988,417 cells, worst setup slack +108 ps | `make synth` |
+| `hh_score` flat, 3,000 ps | 990,260 cells, worst setup slack +155 ps (release 1.2: 988,417 cells, +108 ps) | `make synth` |
 | `hh_rope` flat, 3,000 ps | 543,527 cells, worst setup slack +43 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 72 SRAM macros, 1,011,749 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +41.5 ps / +446.1 ps | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +49.2 ps / +5.8 ps | `make pnr` |
-| routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
-| synthesized netlist against the RTL: the ten units, the reset synchronizer, the 16 lanes of `hh_rope` and the top's own logic, each alone | all 29 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
+| release 1.2: layout at 1 × 32 (whole engine, 72 SRAM macros, 1,011,749 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
+| release 1.2: layout at 1 × 32: worst setup slack WC / BC | +41.5 ps / +446.1 ps | `make pnr` |
+| release 1.2: layout at 1 × 32: worst hold slack WC / BC | +49.2 ps / +5.8 ps | `make pnr` |
+| release 1.2: routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
+| release 1.2: synthesized netlist against the RTL: the ten units, the reset synchronizer, the 16 lanes of `hh_rope` and the top's own logic, each alone | all 29 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
 
 The engine is too large to synthesize flat on our machine (a flat run went
 past 15 GB and was stopped by the kernel), so the engine run keeps
@@ -216,10 +229,9 @@ is proved equal to that synthesized netlist.
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps with 0 ps to
-  spare, on a path in the output lane's multiply-add that the RoPE work did
-  not change, and a run of the engine before the last RoPE clean-ups met it
-  by 1 ps. Equivalent builds have moved by up to 60 ps. At the default effort
+- Synthesis margins are thin. The engine run meets 3,000 ps with 1 ps to
+  spare, on a path in the output lane's multiply-add that neither the RoPE
+  nor the FP4 work changed, and the run of release 1.2 met it by 0 ps. Equivalent builds have moved by up to 60 ps. At the default effort
   the engine missed by 12 ps on a path in the merge unit's multiply-add after
   the tree-mask work, so the engine is synthesized at a higher effort
   (`tools/README.rst`).
@@ -255,11 +267,12 @@ is proved equal to that synthesized netlist.
   burst's slots only after the gate has reached them, so a fast K beat cannot
   overtake the gate. Its goal is a total over four latency drops (at least 24
   K and 24 V returns), not a minimum per drop.
-- In the gate-level runs, 8,030 register bits that synthesis turned into
-  constants start known rather than at X (2,901 before the RoPE work).
-- CI's time on a machine with two cores is estimated from the CPU time of its
-  targets, not measured, at about 57 minutes, above the half hour that CI
-  aims at (CI below).
+- In the gate-level runs of release 1.2, 8,030 register bits that synthesis
+  turned into constants start known rather than at X (2,901 before the RoPE
+  work). The count was not taken again on the FP4 netlist.
+- CI's time on a machine with two cores is estimated from its CPU time, not
+  measured, at about 60 minutes, above the half hour that CI aims at (CI
+  below).
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
   `rtl/common`). A generator that comes to read a file elsewhere needs its
@@ -356,28 +369,69 @@ is proved equal to that synthesized netlist.
   proof covers the phase level, with the step to the whole of `hh_rope`
   taken from the unit's structure. Under load one eqy proof (M41) once ran
   past its 600 s time-out before it passed.
-- The coverage run takes 21 runs, each a test and a seed, picked as the
+- Block-scaled FP4 caches are not yet laid out. `make pnr`, its report check
+  and the proofs of the routed netlist against the RTL were last run on the
+  RTL of release 1.2, before the scale rings grew from four to eight SRAM
+  macros and before the FP4 logic of `hh_kvf`, `hh_deq`, `hh_seq` and
+  `hh_cmd` was added.
+- That the scale rings never store a beat over one not yet read, and that
+  each ring slot is read once, is checked in simulation (`hh_kvf_scale_chk`)
+  but not proved. The proofs cover the reservation of block-scale runs of
+  every length (`hh_kvf_plan`) and the issue and routing of each run's beats
+  (`hh_kvf_scale`). A k-induction over every slot did not finish in 30
+  minutes at 256 or 128 slots.
+- Block-scale runs are cut at every 256-byte boundary, so a run that starts
+  inside a 256-byte window can take one burst more than it needs.
+- The synthesis of `hh_kvf` alone at 3,000 ps meets it by 1 ps (`make
+  synth-unit UNIT=hh_kvf`), on a path from the item FIFO's read pointer
+  through the gate to its count, and the gate alone by 5 ps. Synthesis trades
+  spare time for area, and its speed estimate leaves about 1,275 ps, but the
+  margin as reported is thin.
+- The design review's FP-1 case lies outside the arithmetic note's chunk
+  condition: chunk sums of 1.5 · 2^128 and 2^128 saturate before the
+  per-head scale, and the FP32 result errs by 1.0 of the largest abs(V)
+  (`make accuracy`). The case just inside the condition errs by 2.5e-14.
+- The FP4 accuracy runs cover 8 of the 12 combinations of block format, head
+  dimension and scale mode, chosen so that every value of each appears.
+- `fp4_abort_long_runs` recovers from its faults in 1,341 to 1,686 cycles on
+  three seeds, against the limit of 2,000, because its faults fall on d = 256
+  jobs with 1 KB scale runs and latencies of up to 600 cycles.
+- Some widths of the FP4 fetch logic are written as bare numbers (the 5 bits
+  of a scale run's beat count in `hh_kvf`, `hh_kvf_plan` and `hh_kvf_scale`,
+  and several fields of `hh_kvf_gate`), and `hh_deq_elem` and
+  `hh_deq_chunk` pad with literal widths.
+- The coverage run takes 24 runs, each a test and a seed: 21 picked as the
   cheapest set that reaches every line, branch and cover point of the 43
-  runs it replaced. The set has no slack, so it is picked again
-  (`cov_report.py --pick`) whenever tests or the RTL change.
+  runs they replaced, and three FP4 runs picked for the FP4 cover points. The
+  set has no slack, so it is picked again (`cov_report.py --pick`) whenever
+  tests or the RTL change.
 
 ## Release
 
-This tree is release 1.2. It adds rotary position embedding applied to keys
-as they load, the second item of the later work, to every feature of release
-1.1 (tree masks for speculative decoding) and release 1.0, and the VERSION
-register reads 1.2 (0x00010002). Every check of the release passes on its
-RTL. Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
+Release 1.2 is the tree of the commit that names it (tagged `v1.2`). It adds
+rotary position embedding applied to keys as they load, the second item of
+the later work, to every feature of release 1.1 (tree masks for speculative
+decoding) and release 1.0. Every check of the release passes on its RTL.
+Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
 synthesized netlist leaves reset with its control outputs known and runs a
-decode job bit-exactly (`make gate`, run on this RTL with the testbench as it
+decode job bit-exactly (`make gate`, run on that RTL with the testbench as it
 was before its counted error ranges, late-read check and alternative
 outcomes were added), and the layout at 1 × 32 routes every net with no
 router violation and meets setup and hold at WC and BC (`make pnr`). The
 routed netlist is proved equal to the synthesized netlist, and that netlist
-to the RTL unit by unit, `hh_rope` and its lanes included. No
-known issue is data corruption, a hang or a missing feature. Of the later
-work, block-scaled FP4 caches, soft-capping and ALiBi, and the backward pass
-are not built.
+to the RTL unit by unit, `hh_rope` and its lanes included.
+
+This tree adds block-scaled FP4 caches, the third item of the later work, to
+release 1.2. Its tests pass in `make test`, and its coverage, cover points,
+mutant rows and proofs are in the CI targets. Synthesis of the engine meets
+3.0 ns on its RTL (`make synth`) and the gate-level runs pass (`make gate`).
+It is not yet release 1.3, because `make pnr` and the proofs of the routed
+netlist have not been run on its RTL, whose scale rings now take eight SRAM
+macros in place of four, and because the proof that no scale beat is stored
+over an unread one covers runs and routing but not every ring slot (Known
+issues). The VERSION register still reads 1.2 (0x00010002). No known issue is
+data corruption or a hang. Of the later work, soft-capping and ALiBi, and the
+backward pass are not built.
 
 ## CI
 
@@ -398,15 +452,31 @@ and the runs whose cases are written by the model share those cases through a
 store keyed on the generator's inputs, so coverage and the mutants copy the
 cases that `make test` wrote. The longest runs start first. The coverage
 build compiles its evaluation code at -Og, which takes 40 % less compile CPU
-than -O1 for runs a fifth longer, and `make coverage` runs the 21 test and
+than -O1 for runs a fifth longer, and `make coverage` runs the 24 test and
 seed runs of `dv/coverage/README.rst`. `make formal` runs each task of a
 proof file on its own, longest first.
 
-Measured by target, in CPU time on the eight-core machine of our development
-while it was shared with a layout run and other work (so wall times mean
-little), the coverage build fell from 823 s to 342 s, the coverage runs from
-773 s to 302 s, and the phase check of `hh_rope_chk` from 21.1 s to 12.0 s on
-`perf_rope_stream`. The new tree-phase proof adds about 600 s to `make
-formal`. A clean-clone run of `.ci/run` on this tree was not measured, so its
-time on a machine with two cores is estimated from the CPU time of the
-targets, at about 57 minutes.
+In a clean clone with an empty HOME on the eight-core machine of our
+development, `.ci/run` passed on this tree in 18.5 minutes of wall time (the
+installs were already in the package cache) and 117 minutes of CPU time. A
+gate-level run shared the machine for its first eight minutes.
+
+| target | wall time | CPU time |
+| --- | --- | --- |
+| `make lint`, `make elab`, `make test-model` | 1.8 minutes | 1.5 minutes |
+| `make test` (174 runs) | 10.2 minutes | 60.6 minutes |
+| `make accuracy` | 1.6 minutes | 6.6 minutes |
+| coverage build, in the background | 3.5 minutes | 6.0 minutes |
+| `make coverage` (24 runs) | 1.1 minutes | 6.2 minutes |
+| `make formal`, in the background | 14.7 minutes | 17.6 minutes |
+| `make mutants` (69 rows) | 3.7 minutes | 18.3 minutes |
+
+Release 1.2 before these CI changes took 29.1 minutes of wall time and 144
+minutes of CPU time on a clean clone. The coverage build fell from 823 s to
+342 s of CPU time in runs by target on the shared machine, the coverage runs
+from 773 s to 302 s, and the phase check of `hh_rope_chk` from 21.1 s to
+12.0 s on `perf_rope_stream`, while the review of release 1.2 added six test runs, and the FP4 work 32 test runs, three
+coverage runs, twelve mutant rows and one proof, and the tree-phase proof
+about 10 minutes of CPU time. A machine with two cores should take about 60
+minutes, half the CPU time, inside CI's limit of 120 minutes but above the
+half hour that CI aims at, and that was not measured.
