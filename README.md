@@ -144,7 +144,7 @@ These run outside CI. The tools each step uses are listed in
 | line and branch coverage from a random initial state, and the 159 cover points | 90 % | 99.6 % lines, 99.4 % branches, 159 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 69 rows: 50 killed, 17 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72 and M76 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of release 1.2; the seeded FP4 tests but the throughput runs, and the FP4 unit tests, on new seeds 301 to 305, on the FP4 RTL before its last fix (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 115 FP4 runs 113 passed, and the other two, two seeds of `deq_unit_codes` that wrote one vector file side by side, passed alone (each seed now has its own file). The tests added to the list for the review of release 1.2 were run on a few new seeds each, not soaked | `make soak SOAK_SEEDS=303`; the FP4 runs by the test runner on those seeds (`dv/run_tests.py --seed`) |
+| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of release 1.2; the seeded FP4 tests but the throughput runs, and the FP4 unit tests, on new seeds 301 to 305, on the FP4 RTL before its last fix (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 115 FP4 runs 113 passed, and the other two, two seeds of `deq_unit_codes` that wrote one vector file side by side, passed alone (each seed now has its own file). the six tests added for the review of release 1.2 (`overlap_*`, `*_late_errors`) and the four FP4 tests added last (`fp4_random_mix`, `fp4_random_mix_fast`, `fp4_abort_long_runs`, `fp4_run_lengths`) passed on new seeds 401 to 405, 50 runs on this tree | `make soak SOAK_SEEDS=303`; the FP4 runs by the test runner on those seeds (`dv/run_tests.py --seed`); `make soak SOAK_SEEDS=401-405 ONLY='overlap_\|late_errors\|fp4_random_mix\|fp4_abort_long_runs\|fp4_run_lengths'` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -393,8 +393,8 @@ is proved equal to that synthesized netlist.
   (`make accuracy`). The case just inside the condition errs by 2.5e-14.
 - The FP4 accuracy runs cover 8 of the 12 combinations of block format, head
   dimension and scale mode, chosen so that every value of each appears.
-- `fp4_abort_long_runs` recovers from its faults in 1,341 to 1,686 cycles on
-  three seeds, against the limit of 2,000, because its faults fall on d = 256
+- `fp4_abort_long_runs` recovers from its faults in 1,334 to 1,686 cycles on
+  eight seeds, against the limit of 2,000, because its faults fall on d = 256
   jobs with 1 KB scale runs and latencies of up to 600 cycles.
 - Some widths of the FP4 fetch logic are written as bare numbers (the 5 bits
   of a scale run's beat count in `hh_kvf`, `hh_kvf_plan` and `hh_kvf_scale`,
