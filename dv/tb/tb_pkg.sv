@@ -523,31 +523,44 @@ package tb_pkg;
     return text;
   endfunction
 
+  // Base of the region of size bytes that holds addr, in pages of stride bytes from
+  // origin: a K or V slice in a pool, or a scale run in a scale array.
+  function automatic longint unsigned region_base(longint unsigned origin, longint unsigned addr,
+                                                  longint unsigned stride, longint unsigned size);
+    longint unsigned offset = addr - origin;
+    return origin + offset / stride * stride + offset % stride / size * size;
+  endfunction
+
+  // Entries of the job whose span in the region of key holds beat.
+  function automatic int unsigned spans_holding(job_pages job, longint unsigned key,
+                                                longint unsigned beat);
+    longint unsigned spans[$];
+    int unsigned count = 0;
+    if (!job.spans.exists(key)) return 0;
+    spans = job.spans[key];
+    foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) count++;
+    return count;
+  endfunction
+
   // One K or V beat read. Returns an empty string or the reason it may not be read.
   function automatic string charge_read(bit is_v, longint unsigned addr);
     longint unsigned pool = is_v ? vpool_base : kpool_base;
     longint unsigned tag = is_v ? V_KEY : 0;
-    longint unsigned offset;
     longint unsigned slice;
-    longint unsigned beat;
     longint unsigned spans[$];
     int unsigned allowed;
     string again = "";
     string outside = "";
     if (addr < pool || page_stride == 0) return "outside the pool";
-    offset = addr - pool;
     foreach (live_jobs[i]) begin
       job_pages job = live_jobs[i];
       if (job.slice_bytes == 0) continue;
-      slice = pool + offset / page_stride * page_stride +
-          offset % page_stride / job.slice_bytes * job.slice_bytes;
+      slice = region_base(pool, addr, page_stride, job.slice_bytes);
       if (!job.spans.exists(tag | slice)) continue;
-      spans = job.spans[tag|slice];
-      beat = (addr - slice) / KV_READ_BEAT;
-      allowed = 0;
-      foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) allowed++;
+      allowed = spans_holding(job, tag | slice, (addr - slice) / KV_READ_BEAT);
       if (allowed == 0) begin
         if (outside == "") begin
+          spans   = job.spans[tag|slice];
           outside = $sformatf("outside the spans of job %0d, beats ", job.index);
           outside = {outside, span_list(slice, spans)};
         end
@@ -585,23 +598,14 @@ package tb_pkg;
     longint unsigned last = addr + bytes - 1;
     longint unsigned pool = (port == 1) ? vpool_base : kpool_base;
     longint unsigned tag = (port == 1) ? V_KEY : 0;
-    longint unsigned offset;
     longint unsigned slice;
-    longint unsigned beat;
-    longint unsigned spans[$];
     if (port == 2) begin
       foreach (job.m_first[i]) if (addr <= job.m_last[i] && last >= job.m_first[i]) return 1'b1;
       return 1'b0;
     end
     if (job.slice_bytes == 0 || page_stride == 0 || addr < pool) return 1'b0;
-    offset = addr - pool;
-    slice = pool + offset / page_stride * page_stride +
-        offset % page_stride / job.slice_bytes * job.slice_bytes;
-    if (!job.spans.exists(tag | slice)) return 1'b0;
-    spans = job.spans[tag|slice];
-    beat  = (addr - slice) / KV_READ_BEAT;
-    foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) return 1'b1;
-    return 1'b0;
+    slice = region_base(pool, addr, page_stride, job.slice_bytes);
+    return spans_holding(job, tag | slice, (addr - slice) / KV_READ_BEAT) != 0;
   endfunction
 
   // Position in live_jobs of the one job that reads the span, or -1.
@@ -653,8 +657,6 @@ package tb_pkg;
     longint unsigned run;
     longint unsigned base;
     longint unsigned tag;
-    longint unsigned beat;
-    longint unsigned spans[$];
     int unsigned allowed;
     string again = "";
     string outside = "";
@@ -666,13 +668,9 @@ package tb_pkg;
         base = (side == 0) ? kscale_base : vscale_base;
         tag  = (side == 0) ? S_KEY : S_KEY | V_KEY;
         if (addr < base) continue;
-        run = base + (addr - base) / scale_stride * scale_stride +
-            (addr - base) % scale_stride / job.run_bytes * job.run_bytes;
+        run = region_base(base, addr, scale_stride, job.run_bytes);
         if (!job.spans.exists(tag | run)) continue;
-        spans = job.spans[tag|run];
-        beat = (addr - run) / SCALE_READ_BEAT;
-        allowed = 0;
-        foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) allowed++;
+        allowed = spans_holding(job, tag | run, (addr - run) / SCALE_READ_BEAT);
         if (allowed == 0) begin
           if (outside == "") outside = $sformatf("outside the scale spans of job %0d", job.index);
           continue;
