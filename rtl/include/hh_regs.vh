@@ -47,7 +47,7 @@ localparam [11:0] REG_ROPE_BASE_LO = 12'h0C8;
 localparam [11:0] REG_ROPE_BASE_HI = 12'h0CC;
 
 localparam [31:0] HH_ID_VALUE = 32'h4848_4154;  // "HHAT"
-localparam [31:0] HH_VERSION_VALUE = 32'h0001_0002;
+localparam [31:0] HH_VERSION_VALUE = 32'h0001_0003;
 
 // CTRL
 localparam CTRL_ENABLE_BIT = 0;
