@@ -687,14 +687,16 @@ def run_pair_bound():
 
 
 def fp4_configs():
-    """(block format, d, scale mode, spread, 16K or not). Each format meets every d and
-    both scale modes, and every spread occurs with each format."""
+    """(block format, d, scale mode, spread, 16K or not). Every block format, d and scale
+    mode meet, and every spread occurs with each format."""
     mx, nv = P["BFMT_MX"], P["BFMT_NV"]
     none, head = P["SMODE_NONE"], P["SMODE_HEAD"]
     return [(mx, 64, none, 10.0, True), (mx, 128, head, 40.0, True),
             (mx, 256, none, 20.0, False), (nv, 64, head, 20.0, False),
             (nv, 128, none, 40.0, True), (nv, 256, head, 10.0, True),
-            (mx, 128, none, 20.0, False), (nv, 128, head, 40.0, False)]
+            (mx, 128, none, 20.0, False), (nv, 128, head, 40.0, False),
+            (mx, 64, head, 20.0, False), (mx, 256, head, 40.0, False),
+            (nv, 64, none, 40.0, False), (nv, 256, none, 20.0, False)]
 
 
 def fp4_case(config, length, seed):
