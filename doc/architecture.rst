@@ -126,15 +126,15 @@ Key timing
 A key of head dimension d is ``ceil(d / DOT_WIDTH)`` chunks. The key period
 is the larger of the chunk count and the beats per key on one port: 1 cycle
 at d = 64 or 128 with FP8, INT8 or FP4, 2 at d = 128 with BF16 and at
-d = 256 with FP8, INT8 or FP4, and 4 at d = 256 with BF16. The gate never emits keys closer than
-the period. Chunks of one key leave ``hh_kvf`` with ``kvf_k_chunk`` 0 then 1,
-and ``kvf_k_last`` marks the last. A chunk holds its elements in memory order,
-little-endian: BF16 element i in bits [16 i + 15 : 16 i], FP8 and INT8
-element i in bits [8 i + 7 : 8 i]. With 8-bit elements the upper half of the
-chunk is zero. At d = 64 the elements past 64 are zero and ``hh_score`` does
-not use them. An FP4 chunk holds element i's code in bits [16 i + 3 : 16 i],
-in the lane of a BF16 element, and ``hh_deq`` ignores the other bits of each
-lane.
+d = 256 with FP8, INT8 or FP4, and 4 at d = 256 with BF16. The gate never
+emits keys closer than the period. Chunks of one key leave ``hh_kvf`` with
+``kvf_k_chunk`` 0 then 1, and ``kvf_k_last`` marks the last. A chunk holds
+its elements in memory order, little-endian: BF16 element i in bits
+[16 i + 15 : 16 i], FP8 and INT8 element i in bits [8 i + 7 : 8 i]. With
+8-bit elements the upper half of the chunk is zero. At d = 64 the elements
+past 64 are zero and ``hh_score`` does not use them. An FP4 chunk holds
+element i's code in bits [16 i + 3 : 16 i], in the lane of a BF16 element,
+and ``hh_deq`` ignores the other bits of each lane.
 
 The V chunks of a key leave ``hh_kvf`` on consecutive cycles starting exactly
 ``V_DELAY`` cycles after the key's last K chunk. Every unit holds its own
@@ -488,27 +488,28 @@ The latency samples of the early hand-back take both the AR handshake and the
 returning beat from the port's registers, each one cycle late, so they measure
 the latency of the bus.
 
-Per-token scales have two rings of their own, K and V, of 256 beats
-(``SRING_BEATS``) each in four ``fakeram7_64x256`` macros. A beat holds the
-FP32 scales of eight tokens, or the block scales of 32 / B tokens of an FP4
-job. A page reserves its run of beats in both rings together with its first
-burst, and ``hh_kvf`` reads the K run and then the V run over the M port, so
-its scale reads can run up to 2,048 tokens ahead of the gate with FP32
-scales. A ring beat is freed when the gate's three-beat prefetch reads it.
-Everything that keys on per-token scales (the ring reservation, the scale
-reads and the gate's wait for scales) keys on "FP4 or scale mode 2".
+Per-token and block scales have two rings of their own, K and V, of 256 beats
+(``SRING_BEATS``) each. Each ring takes four ``fakeram7_64x256`` macros, eight
+in all. A beat holds the FP32 scales of eight tokens, or the block scales of
+32 / B tokens of an FP4 job. A page reserves its run of beats in both rings
+together with its first burst, and ``hh_kvf`` reads the K run and then the V
+run over the M port, so its scale reads can run up to 2,048 tokens ahead of
+the gate with FP32 scales. A ring beat is freed when the gate's three-beat
+prefetch reads it. Everything that keys on per-token scales (the ring
+reservation, the scale reads and the gate's wait for scales) keys on "FP4 or
+scale mode 2".
 
 M port
 ------
 
 ``hh_mport`` serves five clients with fixed IDs (``M_ID_*``): ``hh_cmd``
 (descriptors and completions), ``hh_bt``, ``hh_deq``, ``hh_mrg`` (partial
-states and outputs) and ``hh_kvf`` (per-token and block scales). A client reserves room
-for the whole burst before it raises ARVALID, so R beats are delivered
-without a ready. A writer raises AWVALID only with the whole burst's data at
-hand and keeps W to that burst until WLAST. Write responses are delivered
-without a ready. Each client uses one ID, so its own responses return in
-order.
+states and outputs) and ``hh_kvf`` (per-token and block scales). A client
+reserves room for the whole burst before it raises ARVALID, so R beats are
+delivered without a ready. A writer raises AWVALID only with the whole burst's
+data at hand and keeps W to that burst until WLAST. Write responses are
+delivered without a ready. Each client uses one ID, so its own responses
+return in order.
 
 The M port's pins are registered. AR, AW and W leave from two-entry register
 slices (``hh_skid``), whose outputs drive the pins and whose ARREADY, AWREADY

@@ -528,14 +528,14 @@ likewise, when one of these holds for any block of the key:
   2^128 after the fold (MX codes 253 and 254 with the elements ±{4, 6} and
   ±{2, 3, 4, 6}; NV never reaches it)
 
-A folded element just below 2^128, such as 3 · 2^126 at MX code 253, is
-finite and takes part as any other element. A row is poisoned when its attend bit is set on a
-key that is flagged, or on any key while the row itself is flagged. The V side
-is checked by ``hh_out``: a row whose attend bit is set on a key whose V
-element or V scale is non-finite is poisoned too. A masked key never poisons a
-row, and HOLD keeps a non-finite V of a masked key away from the row. Once a
-row is poisoned, its values are no longer defined beyond the poison flag, and
-its output is the canonical NaN row.
+A folded element just below 2^128, such as 3 · 2^126 at MX code 253, is finite
+and takes part as any other element. A row is poisoned when its attend bit is
+set on a key that is flagged, or on any key while the row itself is flagged.
+The V side is checked by ``hh_out``: a row whose attend bit is set on a key
+whose V element or V scale is non-finite is poisoned too. A masked key never
+poisons a row, and HOLD keeps a non-finite V of a masked key away from the
+row. Once a row is poisoned, its values are no longer defined beyond the
+poison flag, and its output is the canonical NaN row.
 
 Accuracy
 --------

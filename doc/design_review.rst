@@ -13,10 +13,10 @@ TM-2), and the key-rotation extension by a reader of the requirements, the
 plan and our interface, architecture and arithmetic notes (RP-1 to RP-3),
 and the block-scaled FP4 extension by a reader of the requirements, the plan
 and the same three notes (FP-1 to FP-3).
-Each row gives the failing case, its severity, the fix or the reason
-for none, and the test or run that covers it. The status column says whether that test
-exists and passes in the current tree; the known-issues list in the README
-carries every row that is not yet covered.
+Each row gives the failing case, its severity, the fix or the reason for
+none, and the test or run that covers it. The status column says whether that
+test exists and passes in the current tree. The known-issues list in the
+README carries every row that is not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +54,7 @@ carries every row that is not yet covered.
      - ``kvf_interleave``, ``kvf_reverse`` and ``kvf_collide`` (``hh_kvf``
        unit testbench), and the RREADY-low counts of the ``perf_*`` runs
      - passes, and the ``perf_*`` runs of ``make test`` report RREADY low on
-       at most 8 cycles
+       at most 28 cycles (``perf_tree_g8``)
    * - DR-3
      - Pool registers laid out for FP8, d = 128, 16-token pages. A BF16,
        d = 256, 64-token descriptor passes a page-count check and reads 250 MB
@@ -100,8 +100,8 @@ carries every row that is not yet covered.
        the M port, so every slice starts with its first token.
      - ``perf_tok_d256`` (a stream) and ``dr6_token_scales`` (a lone job) at
        d = 256, FP8, 64-token pages, per-token scales
-     - ``perf_tok_d256`` misses its floor of 0.45 keys per cycle (0.449), a
-       known issue. The lone job ``dr6_token_scales`` is reported only.
+     - ``perf_tok_d256`` passes its floor of 0.45 keys per cycle. The lone
+       job ``dr6_token_scales`` is reported only.
    * - DR-7
      - o(1 - w) + t as a separate multiply and add takes the whole 4-cycle
        budget with no room for the state read and write. A hold done as w = 0
@@ -132,8 +132,8 @@ carries every row that is not yet covered.
      - ``hh_mrg`` writes each row as soon as it is ready. The measurement
        reports a stream of single-head jobs, one eight-head job and a lone job.
      - ``perf_stream``, ``perf_heads`` and ``perf_lone`` in ``make test``
-     - the stream and the eight-head job pass 0.90. The lone job lands at
-       0.792 and is reported only, a known issue.
+     - the stream and the eight-head job pass 0.90. The lone job is
+       reported only, a known issue.
    * - DR-10
      - A 16K-context partition job is followed by its fenced merge. The merge
        waits on the fence and a watchdog sized for its own work aborts it.
@@ -276,7 +276,7 @@ carries every row that is not yet covered.
        previous round is still in the V line counts as resident. It is handed
        back and reserved again, and the V beat of the round in between then
        returns into a slot that a newer burst owns. This needs a V line longer
-       than the buffer less the hand-back limit (27 reads against 448 in the
+       than the buffer less the hand-back limit (39 reads against 448 in the
        shipped unit).
      - low (out of reach at the shipped sizes)
      - The rule is stated in the K/V read protocol note. ``hh_kvf_slot_chk``

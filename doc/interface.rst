@@ -692,10 +692,10 @@ but an FP4 key is flagged when one of its K or V block scales is non-finite
 block scale applied, has a magnitude of 2^128 or more (only MX codes 253 and
 254 reach it). The arithmetic specification gives the exact rule. A row's
 query is flagged when one of its elements is non-finite, and every row's query
-is flagged when SM_SCALE is non-finite. A row is poisoned when it attends a flagged key, or
-when its own query is flagged and it attends at least one key. A row of a tree
-job attends the keys of the rule above, so a flagged tree key poisons exactly
-the rows whose bitmaps name it.
+is flagged when SM_SCALE is non-finite. A row is poisoned when it attends a
+flagged key, or when its own query is flagged and it attends at least one key.
+A row of a tree job attends the keys of the rule above, so a flagged tree key
+poisons exactly the rows whose bitmaps name it.
 A poisoned row writes 0x7FC0 in every element, or a partial state with the
 poison flag. The job completes normally and its completion entry has NONFINITE
 set. A partition job that writes a partial state with the poison flag sets
@@ -812,9 +812,10 @@ one of those reads meets a write order not specified unless the reading job is
 of an earlier job in flight      fenced. Each beat read holds the value from
                                  before the write or the written value. A
                                  fenced job reads the written value.
-a block-table, K/V or per-token  the value read is not specified, unless the
-scale read meets a write of an   reading job is fenced
-earlier job in flight
+a block-table, K/V, per-token    the value read is not specified, unless the
+scale or block-scale read meets  reading job is fenced
+a write of an earlier job in
+flight
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
 query and scale-table reads,     issued in an order that is not specified

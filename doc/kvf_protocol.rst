@@ -90,9 +90,9 @@ gate's current pass and only while the last sampled latency of both ports is
 at least 128 cycles, because a faster memory would otherwise find RREADY low.
 A beat that returns into a slot whose previous beat is still unread waits in
 the port's write queue, and RREADY drops while that queue is nearly full. A
-pass with per-token scales uses the hand-back too. Its gate may wait for a
-scale beat while the write queue is full, but the scales return on the M port,
-whose RREADY never drops, so the wait always ends.
+pass with per-token or block scales uses the hand-back too. Its gate may wait
+for a scale beat while the write queue is full, but the scales return on the M
+port, whose RREADY never drops, so the wait always ends.
 
 ``model/kvf_rob.m`` follows this with both ports:
 
@@ -133,9 +133,9 @@ What it leaves out
 
 - Aborts and skipped bursts, IDs and error responses, which the read model
   holds. A skipped beat waits for its slot as a returned one does.
-- Pass boundaries, per-token scales and the latency samples. The model hands
-  a span back whenever the RTL could, which includes every case that the
-  pass and latency conditions allow.
+- Pass boundaries, per-token and block scales and the latency samples. The
+  model hands a span back whenever the RTL could, which includes every case
+  that the pass and latency conditions allow.
 - Cycle timing, the banks and the capture and input registers of each port.
   The model counts the V line's lag in K reads instead of cycles.
 
@@ -148,11 +148,12 @@ Decisions it forced
   ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous round
   is still unread. The span counts as resident, it is handed back and reserved
   again, and the late V beat of the round in between returns into a slot that
-  a newer burst owns. In ``hh_kvf`` at most ``V_DELAY`` + 2 K reads (27) are
-  ahead of the V line and a slot is handed back at least 448 reads after it
-  was read, so the shipped sizes hold this with room. ``hh_kvf_slot_chk``
-  checks the rule when it is elaborated and checks at every hand-back that
-  both beats of the slot's newest reservation are in.
+  a newer burst owns. In ``hh_kvf`` at most ``V_DELAY`` + ``ROPE_LAT`` + 2 K
+  reads (39, in a RoPE pass) are ahead of the V line and a slot is handed
+  back at least 448 reads after it was read, so the shipped sizes hold this
+  with room. ``hh_kvf_slot_chk`` checks the rule for the RoPE lag when it is
+  elaborated, and checks at every hand-back that both beats of the slot's
+  newest reservation are in.
 - A full write queue never stalls the gate for good, because a queued beat
   waits for its own slot only. Every slot that the gate reads before that one
   was handed back resident or has been read already, and the model finds no
