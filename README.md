@@ -144,7 +144,7 @@ These run outside CI. The tools each step uses are listed in
 | line and branch coverage from a random initial state, and the 159 cover points | 90 % | 99.6 % lines, 99.4 % branches, 159 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 69 rows: 50 killed, 17 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72 and M76 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of release 1.2; the seeded FP4 tests but the throughput runs, and the FP4 unit tests, on new seeds 301 to 305, on the FP4 RTL before its last fix (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 115 FP4 runs 113 passed, and the other two, two seeds of `deq_unit_codes` that wrote one vector file side by side, passed alone (each seed now has its own file). the six tests added for the review of release 1.2 (`overlap_*`, `*_late_errors`) and the four FP4 tests added last (`fp4_random_mix`, `fp4_random_mix_fast`, `fp4_abort_long_runs`, `fp4_run_lengths`) passed on new seeds 401 to 405, 50 runs on this tree | `make soak SOAK_SEEDS=303`; the FP4 runs by the test runner on those seeds (`dv/run_tests.py --seed`); `make soak SOAK_SEEDS=401-405 ONLY='overlap_\|late_errors\|fp4_random_mix\|fp4_abort_long_runs\|fp4_run_lengths'` |
+| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of release 1.2; the seeded FP4 tests but the throughput runs, and the FP4 unit tests, on new seeds 301 to 305, on the FP4 RTL before its last fix (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 115 FP4 runs 113 passed, and the other two, two seeds of `deq_unit_codes` that wrote one vector file side by side, passed alone (each seed now has its own file). The six tests added for the review of release 1.2 (`overlap_*`, `*_late_errors`) and the four FP4 tests added last (`fp4_random_mix`, `fp4_random_mix_fast`, `fp4_abort_long_runs`, `fp4_run_lengths`) passed on new seeds 401 to 405, 50 runs on this tree | `make soak SOAK_SEEDS=303`; the FP4 runs by the test runner on those seeds (`dv/run_tests.py --seed`); `make soak SOAK_SEEDS=401-405 ONLY='overlap_\|late_errors\|fp4_random_mix\|fp4_abort_long_runs\|fp4_run_lengths'` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -212,7 +212,8 @@ is proved equal to that synthesized netlist.
   floor of 0.45, `perf_rope_d256` at 0.4528, `perf_tree_d256` at 0.454,
   `perf_bf16` at 0.455, `perf_rope_bf16` at 0.456, `perf_tok_d256` at 0.457
   and `perf_tree_bf16` at 0.458. The one-key-per-cycle streams sit between
-  91.7 % and 92.4 % of one key per cycle against floors of 90 %, the RoPE
+  91.7 % and 92.4 % of one key per cycle against floors of 90 % (the FP4
+  streams at 95.0 % and 95.4 %), the RoPE
   prefill at 0.867 against 0.85, and seeds differ by about half a percent.
   In the stream runs the port moves one beat per cycle, and the memory model,
   which serves due bursts in random order, delays some bursts past 500
@@ -224,7 +225,7 @@ is proved equal to that synthesized netlist.
   `perf_lone`, `perf_bf16` and `perf_tree_bf16` came out up to 0.018 lower at
   their seeds, which runs of the old and new RTL side by side traced to the
   memory model's latency draws, not to the pass switch.
-- A lone single-KV-head decode lands at 0.78 keys per cycle and is reported,
+- A lone single-KV-head decode lands at 0.766 keys per cycle and is reported,
   not held to the 0.90 floor. Its tail holds two write-response latencies
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
@@ -260,7 +261,7 @@ is proved equal to that synthesized netlist.
   is reported, and no order, code or result changes.
 - The START-wait assertion of the entry gate is rarely stressed in
   simulation: in the fetch unit's bench only `kvf_errors` makes a START wait
-  (four waits, the longest 19 cycles against the bound of 27). Its formal
+  (four waits, the longest 19 cycles against the bound of 39). Its formal
   proof holds.
 - `kvf_latency_drop` returns K beats into unread slots only with keys of 64
   bytes, two to a beat. With keys of a whole beat the planner reserves a
@@ -351,8 +352,8 @@ is proved equal to that synthesized netlist.
   testbench's, where the interface says only that no further read is issued.
   The longest lag seen is 5 cycles. Per-token and block-scale reads and merge
   jobs are not charged by that check.
-- The interface gives no row for a block-table, K/V page or per-token scale
-  read that meets an output or partial-state write of its own job or of a
+- The interface gives no row for a block-table, K/V page, per-token scale or
+  block-scale read that meets an output or partial-state write of its own job or of a
   later job, nor for a merge job's partial-state read that meets a later
   job's write. The tests of reads that meet writes whose order is free accept
   every mix of old and new beats, but the runs so far met each read region in
