@@ -254,8 +254,12 @@ pnr-flow: pnr-synth
 	  > $(PNR_DIR)/flow.log 2>&1; \
 	  status=$$?; tail -n 40 $(PNR_DIR)/flow.log; exit $$status
 
+# 64 reorder-buffer macros, 8 for the two scale rings and 4 for the merge unit's
+# row buffer. A macro that synthesis drops for unread outputs fails the check.
+PNR_MACROS ?= 76
 pnr-check:
-	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --corners WC BC
+	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --corners WC BC \
+	  --macros $(PNR_MACROS)
 
 # The routed netlist against the netlist that the flow was given
 pnr-equiv-route:

@@ -67,6 +67,8 @@ def main():
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--corners", nargs="+", required=True)
+    parser.add_argument("--macros", type=int, required=True,
+                        help="SRAM macros that the layout must hold")
     args = parser.parse_args()
 
     errors = []
@@ -103,6 +105,8 @@ def main():
         errors.append(f"{drc} router DRC violations")
     if unrouted:
         errors.append(f"{unrouted} unrouted nets")
+    if macros is not None and macros != args.macros:
+        errors.append(f"{macros} macros, expected {args.macros}")
     for (corner, check), (worst, _, _) in sorted(slacks.items()):
         if worst < 0:
             errors.append(f"negative {check} slack at {corner}: {worst:.1f} ps")
