@@ -29,10 +29,12 @@ localparam ROPE_MBEAT_W = 4;  // bitmap beat within a tree-mask record, at most 
 // PORTS
 localparam KV_DATA_W = 1024;
 localparam KV_BEAT_BYTES = 128;
+localparam KV_BEAT_LOG2 = 7;
 localparam KV_ID_W = 5;
 localparam KV_IDS = 32;
 localparam M_DATA_W = 256;
 localparam M_BEAT_BYTES = 32;
+localparam M_BEAT_LOG2 = 5;
 localparam M_STRB_W = 32;
 localparam M_ID_W = 3;
 localparam AXL_ADDR_W = 12;
@@ -60,6 +62,7 @@ localparam PREFETCH_DEPTH = 64;  // checked pages between hh_bt and hh_kvf
 localparam ROB_BEATS = 512;  // reorder-buffer beats per K/V port
 localparam SRING_BEATS = 256;  // scale beats per ring, 32 / B tokens of FP4 block scales
 localparam SRING_ADDR_W = 8;
+localparam SRUN_N_W = 5;  // scale beats of a run minus one, up to 32 beats
 localparam REC_FIFO_DEPTH = 4;  // row-group records per consumer
 localparam QUIET_CYCLES = 4096;  // post-reset interval with every response dropped
 

@@ -83,11 +83,12 @@ module hh_kvf #(
   localparam ITEM_W = KIND_W + TAG_W + 2 * TOFF_W + ROB_ADDR_W + POS_W;
   localparam ITEM_ROB_LSB = KIND_W + TAG_W + 2 * TOFF_W;
   localparam ITEM_FIFO_DEPTH = 64;
-  localparam SREQ_W = TAG_W + 5 + SRING_ADDR_W + ADDR_W;
+  localparam SREQ_W = TAG_W + SRUN_N_W + SRING_ADDR_W + ADDR_W;
   localparam SREQ_FIFO_DEPTH = 4;
   localparam OUTST_W = 6;
   localparam SOUTST_W = 8;
   localparam LOP_W = 3;
+  localparam CMD_PART_W = 2;  // quarter or half of a beat
   localparam SBEAT_W = M_DATA_W;
   localparam CHUNK_W = DOT_WIDTH * 16;
   localparam ROB_FREE_W = 5;
@@ -525,7 +526,7 @@ module hh_kvf #(
   wire [ROB_ADDR_W-1:0] cmd_addr;
   wire cmd_clear;
   wire [LOP_W-1:0] cmd_op;
-  wire [1:0] cmd_part;
+  wire [CMD_PART_W-1:0] cmd_part;
   wire cmd_chunk;
   wire cmd_last;
   wire cmd_block;
@@ -639,7 +640,15 @@ module hh_kvf #(
   // V DELAY LINE
   // V replays the K reads V_DELAY cycles later, plus one for a two-chunk key,
   // because V follows the key's last K chunk, and plus ROPE_LAT in a RoPE pass.
-  localparam VCMD_W = 2 + ROB_ADDR_W + LOP_W + 5 + SWORD_W;
+  localparam VC_BLOCK_BIT = SWORD_W;
+  localparam VC_LAST_BIT = VC_BLOCK_BIT + 1;
+  localparam VC_CHUNK_BIT = VC_LAST_BIT + 1;
+  localparam VC_PART_LSB = VC_CHUNK_BIT + 1;
+  localparam VC_OP_LSB = VC_PART_LSB + CMD_PART_W;
+  localparam VC_ADDR_LSB = VC_OP_LSB + LOP_W;
+  localparam VC_CLEAR_BIT = VC_ADDR_LSB + ROB_ADDR_W;
+  localparam VC_READ_BIT = VC_CLEAR_BIT + 1;
+  localparam VCMD_W = VC_READ_BIT + 1;
   localparam VLINE = V_DELAY + ROPE_LAT + 1;
   localparam VTAP = V_DELAY - 1;
   localparam VTAP_ROPE = V_DELAY + ROPE_LAT - 1;
@@ -667,7 +676,7 @@ module hh_kvf #(
   always @(*) begin
     vline_busy = 1'b0;
     for (i = 0; i < VLINE; i = i + 1) begin
-      vline_busy = vline_busy || vline_q[i][VCMD_W-1] || vline_q[i][VCMD_W-2];
+      vline_busy = vline_busy || vline_q[i][VC_READ_BIT] || vline_q[i][VC_CLEAR_BIT];
     end
   end
 
@@ -682,14 +691,14 @@ module hh_kvf #(
       default: vcmd = vline_q[VTAP_ROPE+1];
     endcase
   end
-  wire vcmd_read = vcmd[VCMD_W-1];
-  wire vcmd_clear = vcmd[VCMD_W-2];
-  wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[SWORD_W+5+LOP_W+:ROB_ADDR_W];
-  wire [LOP_W-1:0] vcmd_op = vcmd[SWORD_W+5+:LOP_W];
-  wire [1:0] vcmd_part = vcmd[SWORD_W+3+:2];
-  wire vcmd_chunk = vcmd[SWORD_W+2];
-  wire vcmd_last = vcmd[SWORD_W+1];
-  wire vcmd_block = vcmd[SWORD_W];
+  wire vcmd_read = vcmd[VC_READ_BIT];
+  wire vcmd_clear = vcmd[VC_CLEAR_BIT];
+  wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[VC_ADDR_LSB+:ROB_ADDR_W];
+  wire [LOP_W-1:0] vcmd_op = vcmd[VC_OP_LSB+:LOP_W];
+  wire [CMD_PART_W-1:0] vcmd_part = vcmd[VC_PART_LSB+:CMD_PART_W];
+  wire vcmd_chunk = vcmd[VC_CHUNK_BIT];
+  wire vcmd_last = vcmd[VC_LAST_BIT];
+  wire vcmd_block = vcmd[VC_BLOCK_BIT];
   wire [SWORD_W-1:0] vcmd_scale = vcmd[0+:SWORD_W];
 
   assign v_rd_en    = vcmd_read;

@@ -56,12 +56,18 @@ module hh_kvf_gate #(
   localparam I_SMODE_LSB = I_HD_LSB + HD_W;
   localparam I_ROPE_BIT = I_SMODE_LSB + SMODE_W;
   localparam I_BFMT_LSB = I_ROPE_BIT + 1;
-  localparam SBEAT_W = 256;
+  localparam SBEAT_W = M_DATA_W;
   localparam SWORD_W = BSCALE_W;  // scale word of one chunk
+  localparam SWORD_HALF_W = SWORD_W / 2;  // 4 scale bytes
+  localparam SWORD_QUARTER_W = SWORD_W / 4;  // 2 scale bytes
   localparam TSCALE_W = 2 * BSCALE_W;  // scale bytes of one token, 16 at most
+  localparam SB_LOG2_W = 3;  // scale bytes per token, log2, 1 to 4
+  localparam SB_MASK_W = M_BEAT_LOG2 - 1;  // token within a scale beat, 16 at most
+  localparam CW_LOG2_W = 2;  // scale bytes per chunk, log2, 1 to 3
 
   // LANE OPERATIONS
   localparam LOP_W = 3;
+  localparam CMD_PART_W = 2;  // quarter or half of a beat
   localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;  // emit the beat as the low half
   localparam [LOP_W-1:0] LOP_STORE = 3'd1;  // keep the beat as a low half
   localparam [LOP_W-1:0] LOP_PAIR = 3'd2;  // emit the beat above the kept half
@@ -109,7 +115,7 @@ module hh_kvf_gate #(
   output [ROB_ADDR_W-1:0] cmd_addr;
   output cmd_clear;
   output [LOP_W-1:0] cmd_op;
-  output [1:0] cmd_part;
+  output [CMD_PART_W-1:0] cmd_part;
   output cmd_chunk;
   output cmd_last;
   output cmd_block;
@@ -137,12 +143,12 @@ module hh_kvf_gate #(
   reg [LAYOUT_W-1:0] layout_q;
   reg ring_scales_q;
   reg block_q;
-  reg [2:0] sb_log2_q;  // scale bytes per token, log2
-  reg [3:0] sb_mask_q;  // tokens per scale beat minus one
-  reg [1:0] cw_log2_q;  // scale bytes per chunk, log2
+  reg [SB_LOG2_W-1:0] sb_log2_q;
+  reg [SB_MASK_W-1:0] sb_mask_q;  // tokens per scale beat minus one
+  reg [CW_LOG2_W-1:0] cw_log2_q;
   reg rope_q;
   reg [LAYOUT_W-1:0] head_layout;
-  reg [2:0] head_sb_log2;
+  reg [SB_LOG2_W-1:0] head_sb_log2;
 
   always @(*) begin
     if (head_dtype == DTYPE_BF16) begin
@@ -175,7 +181,7 @@ module hh_kvf_gate #(
     end
   end
 
-  reg [1:0] head_cw_log2;
+  reg [CW_LOG2_W-1:0] head_cw_log2;
   always @(*) begin
     case (head_sb_log2)
       3'd1: head_cw_log2 = 2'd1;
@@ -257,13 +263,13 @@ module hh_kvf_gate #(
   assign job_end_valid = job_end_go;
   assign job_end_tag = head_tag;
 
-  wire [3:0] token_in_beat = token[3:0] & sb_mask_q;
+  wire [SB_MASK_W-1:0] token_in_beat = token[SB_MASK_W-1:0] & sb_mask_q;
   assign scale_pop = key_go && ring_scales_q && ((token_in_beat == sb_mask_q) || token_is_last);
 
   // BEAT OPERATION
   wire [1:0] beat = key_go ? 2'd0 : beat_q;
   reg [LOP_W-1:0] op;
-  reg [1:0] part;
+  reg [CMD_PART_W-1:0] part;
   reg chunk;
   reg last;
 
@@ -326,7 +332,7 @@ module hh_kvf_gate #(
   // SCALE WORDS
   // A token's scale bytes start at a multiple of their count in the ring beat. A
   // chunk takes all of them, or one half each for FP4 at d = 256.
-  wire [4:0] scale_byte = {1'b0, token_in_beat} << sb_log2_q;
+  wire [M_BEAT_LOG2-1:0] scale_byte = {1'b0, token_in_beat} << sb_log2_q;
   // Bytes past the token's own unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SBEAT_W-1:0] kscale_shifted = skey_data >> {scale_byte, 3'd0};
@@ -341,8 +347,8 @@ module hh_kvf_gate #(
       word_mask = {SWORD_W{1'b0}};
     end else begin
       case (cw_log2_q)
-        2'd1: word_mask = {{(SWORD_W - 16) {1'b0}}, 16'hFFFF};
-        2'd2: word_mask = {{(SWORD_W - 32) {1'b0}}, 32'hFFFF_FFFF};
+        2'd1: word_mask = {{(SWORD_W - SWORD_QUARTER_W) {1'b0}}, {SWORD_QUARTER_W{1'b1}}};
+        2'd2: word_mask = {{(SWORD_W - SWORD_HALF_W) {1'b0}}, {SWORD_HALF_W{1'b1}}};
         default: word_mask = {SWORD_W{1'b1}};
       endcase
     end
@@ -352,9 +358,11 @@ module hh_kvf_gate #(
   wire [SWORD_W-1:0] kscale_first = token_kscales[SWORD_W-1:0] & word_mask;
   wire [SWORD_W-1:0] vscale_first = token_vscales[SWORD_W-1:0] & word_mask;
   wire [SWORD_W-1:0] kscale_second = (cw_log2_q == 2'd2) ?
-      {{(SWORD_W - 32) {1'b0}}, token_kscales[32+:32]} : token_kscales[SWORD_W+:SWORD_W];
+      {{(SWORD_W - SWORD_HALF_W) {1'b0}}, token_kscales[SWORD_HALF_W+:SWORD_HALF_W]} :
+      token_kscales[SWORD_W+:SWORD_W];
   wire [SWORD_W-1:0] vscale_second = (cw_log2_q == 2'd2) ?
-      {{(SWORD_W - 32) {1'b0}}, token_vscales[32+:32]} : token_vscales[SWORD_W+:SWORD_W];
+      {{(SWORD_W - SWORD_HALF_W) {1'b0}}, token_vscales[SWORD_HALF_W+:SWORD_HALF_W]} :
+      token_vscales[SWORD_W+:SWORD_W];
   wire [SWORD_W-1:0] beat_kscale = key_go ? kscale_first : key_kscale_q;
   wire [SWORD_W-1:0] beat_vscale = key_go ? vscale_first : key_vscale_q;
 
@@ -387,7 +395,7 @@ module hh_kvf_gate #(
         ring_scales_q <= (head_dtype == DTYPE_FP4) || (head_smode == SMODE_TOKEN);
         block_q       <= (head_dtype == DTYPE_FP4);
         sb_log2_q     <= head_sb_log2;
-        sb_mask_q     <= 4'hF >> (head_sb_log2 - 3'd1);
+        sb_mask_q     <= {SB_MASK_W{1'b1}} >> (head_sb_log2 - 3'd1);
         cw_log2_q     <= head_cw_log2;
         rope_q        <= head_rope;
       end
@@ -441,7 +449,7 @@ module hh_kvf_gate #(
   reg [POS_W-1:0] cmd_pos_q;
   reg [ROB_ADDR_W-1:0] cmd_addr_q;
   reg [LOP_W-1:0] cmd_op_q;
-  reg [1:0] cmd_part_q;
+  reg [CMD_PART_W-1:0] cmd_part_q;
   reg cmd_chunk_q;
   reg cmd_last_q;
   reg cmd_block_q;

@@ -37,6 +37,7 @@ module hh_kvf_lane #(
   localparam ELEM_W = 16;  // chunk bits per element
   localparam SWORD_W = BSCALE_W;
   localparam LOP_W = 3;
+  localparam CMD_PART_W = 2;  // quarter or half of a beat
   localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;
   localparam [LOP_W-1:0] LOP_STORE = 3'd1;
   localparam [LOP_W-1:0] LOP_PAIR = 3'd2;
@@ -54,7 +55,7 @@ module hh_kvf_lane #(
   input [POS_W-1:0] cmd_pos;
   input cmd_read;
   input [LOP_W-1:0] cmd_op;
-  input [1:0] cmd_part;
+  input [CMD_PART_W-1:0] cmd_part;
   input cmd_chunk;
   input cmd_last;
   input cmd_block;  // FP4: the scale word holds block scales
@@ -70,7 +71,17 @@ module hh_kvf_lane #(
   output [FP32_W-1:0] out_scale;
   output [SWORD_W-1:0] out_bscale;
 
-  localparam SIDE_W = KIND_W + TAG_W + POS_W + LOP_W + 5 + SWORD_W;
+  // SIDE-BAND FIELDS
+  localparam SD_SCALE_LSB = 0;
+  localparam SD_BLOCK_BIT = SD_SCALE_LSB + SWORD_W;
+  localparam SD_LAST_BIT = SD_BLOCK_BIT + 1;
+  localparam SD_CHUNK_BIT = SD_LAST_BIT + 1;
+  localparam SD_PART_LSB = SD_CHUNK_BIT + 1;
+  localparam SD_OP_LSB = SD_PART_LSB + CMD_PART_W;
+  localparam SD_POS_LSB = SD_OP_LSB + LOP_W;
+  localparam SD_TAG_LSB = SD_POS_LSB + POS_W;
+  localparam SD_KIND_LSB = SD_TAG_LSB + TAG_W;
+  localparam SIDE_W = SD_KIND_LSB + KIND_W;
 
   // COMMAND DELAY
   // Read data lags the command by two registers (macro, then bank select).
@@ -102,15 +113,15 @@ module hh_kvf_lane #(
     side_s2 <= side_s1;
   end
 
-  wire [SWORD_W-1:0] scale_s2 = side_s2[0+:SWORD_W];
-  wire block_s2 = side_s2[SWORD_W];
-  wire last_s2 = side_s2[SWORD_W+1];
-  wire chunk_s2 = side_s2[SWORD_W+2];
-  wire [1:0] part_s2 = side_s2[SWORD_W+3+:2];
-  wire [LOP_W-1:0] op_s2 = side_s2[SWORD_W+5+:LOP_W];
-  wire [POS_W-1:0] pos_s2 = side_s2[SWORD_W+5+LOP_W+:POS_W];
-  wire [TAG_W-1:0] tag_s2 = side_s2[SWORD_W+5+LOP_W+POS_W+:TAG_W];
-  wire [KIND_W-1:0] kind_s2 = side_s2[SWORD_W+5+LOP_W+POS_W+TAG_W+:KIND_W];
+  wire [SWORD_W-1:0] scale_s2 = side_s2[SD_SCALE_LSB+:SWORD_W];
+  wire block_s2 = side_s2[SD_BLOCK_BIT];
+  wire last_s2 = side_s2[SD_LAST_BIT];
+  wire chunk_s2 = side_s2[SD_CHUNK_BIT];
+  wire [CMD_PART_W-1:0] part_s2 = side_s2[SD_PART_LSB+:CMD_PART_W];
+  wire [LOP_W-1:0] op_s2 = side_s2[SD_OP_LSB+:LOP_W];
+  wire [POS_W-1:0] pos_s2 = side_s2[SD_POS_LSB+:POS_W];
+  wire [TAG_W-1:0] tag_s2 = side_s2[SD_TAG_LSB+:TAG_W];
+  wire [KIND_W-1:0] kind_s2 = side_s2[SD_KIND_LSB+:KIND_W];
 
   // FP4 CODES
   // Each 4-bit code of the selected bytes takes the low bits of its 16-bit element.

@@ -43,7 +43,8 @@ module hh_kvf_plan #(
   localparam B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
   localparam BURST_W = B_OFFSET_LSB + ADDR_W;
   localparam SRING_CNT_W = SRING_ADDR_W + 1;
-  localparam SN_W = 5;  // scale beats of a run minus one, up to 32 beats
+  localparam SBEAT_IDX_W = KVH_W + SRUN_N_W;  // scale beat within a page
+  localparam PAGE_STRIDE_LOG2 = 12;  // page strides are multiples of 4 KB
   localparam I_KIND_LSB = 0;
   localparam I_TAG_LSB = I_KIND_LSB + KIND_W;
   localparam I_TFIRST_LSB = I_TAG_LSB + TAG_W;
@@ -53,7 +54,7 @@ module hh_kvf_plan #(
   localparam ITEM_W = I_KPOS_LSB + POS_W;
   localparam S_TAG_LSB = 0;
   localparam S_N_LSB = S_TAG_LSB + TAG_W;
-  localparam S_RING_LSB = S_N_LSB + SN_W;
+  localparam S_RING_LSB = S_N_LSB + SRUN_N_W;
   localparam S_OFFSET_LSB = S_RING_LSB + SRING_ADDR_W;
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
   localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W + 1 + BFMT_W;  // RoPE bit, block format
@@ -245,13 +246,13 @@ module hh_kvf_plan #(
     end
   end
 
-  wire [2:0] beat_shift_s1 = 3'd5 - sb_log2_s1;
+  wire [2:0] beat_shift_s1 = M_BEAT_LOG2[2:0] - sb_log2_s1;
   wire [2:0] kvh_shift_s1 = {1'b0, ps_s1} + sb_log2_s1 - 3'd1;
-  wire [SN_W-1:0] scale_first = tfirst_s1[TOFF_W-1:1] >> (beat_shift_s1 - 3'd1);
-  wire [SN_W-1:0] scale_last = tlast_s1[TOFF_W-1:1] >> (beat_shift_s1 - 3'd1);
-  wire [KVH_W+5-1:0] scale_beat = ({5'd0, kvh_s1} << kvh_shift_s1)
-      + {{(KVH_W + 5 - SN_W) {1'b0}}, scale_first};
-  wire [SN_W-1:0] scale_n = scale_last - scale_first;
+  wire [SRUN_N_W-1:0] scale_first = tfirst_s1[TOFF_W-1:1] >> (beat_shift_s1 - 3'd1);
+  wire [SRUN_N_W-1:0] scale_last = tlast_s1[TOFF_W-1:1] >> (beat_shift_s1 - 3'd1);
+  wire [SBEAT_IDX_W-1:0] scale_beat = ({{SRUN_N_W{1'b0}}, kvh_s1} << kvh_shift_s1)
+      + {{(SBEAT_IDX_W - SRUN_N_W) {1'b0}}, scale_first};
+  wire [SRUN_N_W-1:0] scale_n = scale_last - scale_first;
 
   // MULTIPLIERS
   // Upper product bits unused
@@ -264,7 +265,7 @@ module hh_kvf_plan #(
       .clk    (clk),
       .enable (advance),
       .a      (page_s1),
-      .b      ({12'd0, page_stride[31:12]}),
+      .b      ({{PAGE_STRIDE_LOG2{1'b0}}, page_stride[31:PAGE_STRIDE_LOG2]}),
       .product(page_product)
   );
 
@@ -272,13 +273,13 @@ module hh_kvf_plan #(
       .clk    (clk),
       .enable (advance),
       .a      (page_s1),
-      .b      ({5'd0, scale_stride[31:5]}),
+      .b      ({{M_BEAT_LOG2{1'b0}}, scale_stride[31:M_BEAT_LOG2]}),
       .product(scale_product)
   );
 
   // STAGES 2 AND 3
   localparam CARRY_W = KIND_W + TAG_W + 2 * TOFF_W + POS_W + ITEM_MODE_W + 2 * BEAT_IDX_W + ADDR_W
-      + KVH_W + 5 + SN_W;
+      + SBEAT_IDX_W + SRUN_N_W;
 
   wire [CARRY_W-1:0] carry_s1 = {
     kind_s1,
@@ -314,10 +315,10 @@ module hh_kvf_plan #(
   end
 
   // STAGE 4: ADDRESSES
-  wire [SN_W-1:0] scale_n_s3 = carry_s3[0+:SN_W];
-  wire [KVH_W+5-1:0] scale_beat_s3 = carry_s3[SN_W+:KVH_W+5];
-  wire [ADDR_W-1:0] kvh_offset_s3 = carry_s3[SN_W+KVH_W+5+:ADDR_W];
-  localparam CARRY4_W = CARRY_W - ADDR_W - KVH_W - 5;
+  wire [SRUN_N_W-1:0] scale_n_s3 = carry_s3[0+:SRUN_N_W];
+  wire [SBEAT_IDX_W-1:0] scale_beat_s3 = carry_s3[SRUN_N_W+:SBEAT_IDX_W];
+  wire [ADDR_W-1:0] kvh_offset_s3 = carry_s3[SRUN_N_W+SBEAT_IDX_W+:ADDR_W];
+  localparam CARRY4_W = CARRY_W - ADDR_W - SBEAT_IDX_W;
 
   reg [CARRY4_W-1:0] carry_s4;
   reg [  ADDR_W-1:0] slice_base_s4;
@@ -333,22 +334,24 @@ module hh_kvf_plan #(
 
   always @(posedge clk) begin
     if (advance) begin
-      carry_s4 <= {carry_s3[CARRY_W-1:SN_W+KVH_W+5+ADDR_W], scale_n_s3};
-      slice_base_s4 <= {page_product[ADDR_W-13:0], 12'd0} + kvh_offset_s3;
-      scale_offset_s4 <= {scale_product[ADDR_W-6:0], 5'd0}
-          + {{(ADDR_W - KVH_W - 10) {1'b0}}, scale_beat_s3, 5'd0};
+      carry_s4 <= {carry_s3[CARRY_W-1:SRUN_N_W+SBEAT_IDX_W+ADDR_W], scale_n_s3};
+      slice_base_s4 <= {page_product[ADDR_W-PAGE_STRIDE_LOG2-1:0], {PAGE_STRIDE_LOG2{1'b0}}}
+          + kvh_offset_s3;
+      scale_offset_s4 <= {scale_product[ADDR_W-M_BEAT_LOG2-1:0], {M_BEAT_LOG2{1'b0}}}
+          + {{(ADDR_W - SBEAT_IDX_W - M_BEAT_LOG2) {1'b0}}, scale_beat_s3, {M_BEAT_LOG2{1'b0}}};
     end
   end
 
-  wire [SN_W-1:0] scale_n_s4 = carry_s4[0+:SN_W];
-  wire [BEAT_IDX_W-1:0] beat_last_s4 = carry_s4[SN_W+:BEAT_IDX_W];
-  wire [BEAT_IDX_W-1:0] beat_first_s4 = carry_s4[SN_W+BEAT_IDX_W+:BEAT_IDX_W];
-  wire [ITEM_MODE_W-1:0] mode_s4 = carry_s4[SN_W+2*BEAT_IDX_W+:ITEM_MODE_W];
-  wire [POS_W-1:0] kpos_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+:POS_W];
-  wire [TOFF_W-1:0] tlast_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+:TOFF_W];
-  wire [TOFF_W-1:0] tfirst_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+TOFF_W+:TOFF_W];
-  wire [TAG_W-1:0] tag_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+:TAG_W];
-  wire [KIND_W-1:0] kind_s4 = carry_s4[SN_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+TAG_W+:KIND_W];
+  wire [SRUN_N_W-1:0] scale_n_s4 = carry_s4[0+:SRUN_N_W];
+  wire [BEAT_IDX_W-1:0] beat_last_s4 = carry_s4[SRUN_N_W+:BEAT_IDX_W];
+  wire [BEAT_IDX_W-1:0] beat_first_s4 = carry_s4[SRUN_N_W+BEAT_IDX_W+:BEAT_IDX_W];
+  wire [ITEM_MODE_W-1:0] mode_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+:ITEM_MODE_W];
+  wire [POS_W-1:0] kpos_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+:POS_W];
+  wire [TOFF_W-1:0] tlast_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+:TOFF_W];
+  wire [TOFF_W-1:0] tfirst_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+TOFF_W+:TOFF_W];
+  wire [TAG_W-1:0] tag_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+:TAG_W];
+  wire [KIND_W-1:0] kind_s4 =
+      carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+TAG_W+:KIND_W];
 
   // STAGE 5: EMIT
   // The first burst of a page goes out with its item and scale request so that all
@@ -365,7 +368,7 @@ module hh_kvf_plan #(
   reg [BEAT_IDX_W-1:0] beat_last_s5;
   reg [ADDR_W-1:0] slice_base_s5;
   reg [ADDR_W-1:0] scale_offset_s5;
-  reg [SN_W-1:0] scale_n_s5;
+  reg [SRUN_N_W-1:0] scale_n_s5;
 
   reg [ROB_ADDR_W-1:0] rob_alloc_q;
   reg [ROB_CNT_W-1:0] rob_used_q;
@@ -383,9 +386,10 @@ module hh_kvf_plan #(
   wire [BEAT_IDX_W-1:0] burst_end = burst_ends_page ? beat_last_s5 : burst_end_4k;
   wire [BLEN_W-1:0] burst_len = burst_end[BLEN_W-1:0] - beat_s5[BLEN_W-1:0];
   wire [ROB_CNT_W-1:0] burst_beats = {{(ROB_CNT_W - BLEN_W) {1'b0}}, burst_len} + 1'b1;
-  wire [ADDR_W-1:0] burst_offset = slice_base_s5 + {{(ADDR_W - BEAT_IDX_W - 7) {1'b0}}, beat_s5, 7'd0};
+  wire [ADDR_W-1:0] burst_offset = slice_base_s5
+      + {{(ADDR_W - BEAT_IDX_W - KV_BEAT_LOG2) {1'b0}}, beat_s5, {KV_BEAT_LOG2{1'b0}}};
 
-  wire [SRING_CNT_W-1:0] scale_beats = {{(SRING_CNT_W - SN_W) {1'b0}}, scale_n_s5} + 1'b1;
+  wire [SRING_CNT_W-1:0] scale_beats = {{(SRING_CNT_W - SRUN_N_W) {1'b0}}, scale_n_s5} + 1'b1;
   wire rob_room = ({1'b0, rob_used_q} + {1'b0, burst_beats}) <= ROB_BEATS;
   wire sring_room = (({1'b0, sring_used_k_q} + {1'b0, scale_beats}) <= SRING_BEATS)
       && (({1'b0, sring_used_v_q} + {1'b0, scale_beats}) <= SRING_BEATS);

@@ -33,16 +33,15 @@ module hh_kvf_scale (
 
   parameter ROUTE_DEPTH = 128;  // bursts in flight, reduced only in proofs
 
-  localparam SN_W = 5;
   localparam S_TAG_LSB = 0;
   localparam S_N_LSB = S_TAG_LSB + TAG_W;
-  localparam S_RING_LSB = S_N_LSB + SN_W;
+  localparam S_RING_LSB = S_N_LSB + SRUN_N_W;
   localparam S_OFFSET_LSB = S_RING_LSB + SRING_ADDR_W;
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
   localparam SBEAT_W = M_DATA_W;
-  localparam SLEFT_W = SN_W + 1;
+  localparam SLEFT_W = SRUN_N_W + 1;
   localparam BURST_BEATS = 8;  // 256 bytes
-  localparam BIDX_W = 3;  // beat within a burst
+  localparam BIDX_W = $clog2(BURST_BEATS);  // beat within a burst
   localparam ROUTE_W = 1 + TAG_W + SRING_ADDR_W;
   localparam OUTST_W = 8;
 
@@ -89,7 +88,7 @@ module hh_kvf_scale (
   reg [ST_W-1:0] state_q;
   reg ring_v_q;  // 0 for the K run, 1 for the V run
   reg [TAG_W-1:0] tag_q;
-  reg [SN_W-1:0] n_q;
+  reg [SRUN_N_W-1:0] n_q;
   reg [SRING_ADDR_W-1:0] ring_base_q;
   reg [ADDR_W-1:0] offset_q;
   reg [ADDR_W-1:0] addr_q;
@@ -100,7 +99,7 @@ module hh_kvf_scale (
   // Cutting at every 256-byte boundary keeps bursts to eight beats and off 4 KB
   // boundaries. A per-token run is never cut, because its stride is a multiple
   // of 256 bytes and the run of a page is at most 256 bytes.
-  wire [BIDX_W:0] to_boundary = BURST_BEATS[BIDX_W:0] - {1'b0, addr_q[5+:BIDX_W]};
+  wire [BIDX_W:0] to_boundary = BURST_BEATS[BIDX_W:0] - {1'b0, addr_q[M_BEAT_LOG2+:BIDX_W]};
   wire split = (left_q > {{(SLEFT_W - BIDX_W - 1) {1'b0}}, to_boundary});
   wire [SLEFT_W-1:0] burst_beats = split ? {{(SLEFT_W - BIDX_W - 1) {1'b0}}, to_boundary} : left_q;
   wire run_aborted = abort_vec[tag_q];
@@ -127,7 +126,7 @@ module hh_kvf_scale (
       state_q     <= ST_IDLE;
       ring_v_q    <= 1'b0;
       tag_q       <= {TAG_W{1'b0}};
-      n_q         <= {SN_W{1'b0}};
+      n_q         <= {SRUN_N_W{1'b0}};
       ring_base_q <= {SRING_ADDR_W{1'b0}};
       left_q      <= {SLEFT_W{1'b0}};
       ring_q      <= {SRING_ADDR_W{1'b0}};
@@ -138,7 +137,7 @@ module hh_kvf_scale (
             state_q     <= ST_PREP;
             ring_v_q    <= 1'b0;
             tag_q       <= sreq[S_TAG_LSB+:TAG_W];
-            n_q         <= sreq[S_N_LSB+:SN_W];
+            n_q         <= sreq[S_N_LSB+:SRUN_N_W];
             ring_base_q <= sreq[S_RING_LSB+:SRING_ADDR_W];
           end
         end
@@ -179,7 +178,8 @@ module hh_kvf_scale (
     if (state_q == ST_PREP) begin
       addr_q <= (ring_v_q ? vscale_base : kscale_base) + offset_q;
     end else if (ar_done) begin
-      addr_q <= addr_q + {{(ADDR_W - SLEFT_W - 5) {1'b0}}, burst_beats, 5'd0};
+      addr_q <= addr_q
+          + {{(ADDR_W - SLEFT_W - M_BEAT_LOG2) {1'b0}}, burst_beats, {M_BEAT_LOG2{1'b0}}};
     end
   end
 
