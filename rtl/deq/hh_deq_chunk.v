@@ -15,14 +15,17 @@ module hh_deq_chunk #(
   `include "hh_defs.vh"
   `include "hh_arith.vh"
 
-  localparam ELEM_RAW_W = 16;
+  localparam ELEM_RAW_W = BF16_W;
   localparam GROUP_SIZE = 16;  // elements of an NV block
   localparam GROUPS = DOT_WIDTH / GROUP_SIZE;
-  localparam SMAG_W = 4;
-  localparam FOLD_MAG_W = 2 + SMAG_W;
+  localparam SMAG_W = FP8_MAG_W;
+  localparam FOLD_MAG_W = FP4_MAG_W + SMAG_W;
+  localparam LEAD_W = $clog2(FOLD_MAG_W);
   localparam TOP_W = DEC_EXP_W + 1;
   localparam signed [DEC_EXP_W-1:0] E8M0_BIAS = 127;
   localparam signed [DEC_EXP_W-1:0] FP8_EXP_OFFSET = 10;
+  localparam [FP8_EXP_W-1:0] FP8_EXP_MIN = 1;  // exponent field of E4M3 subnormals
+  localparam [SMAG_W-1:0] E8M0_MAG = 1;  // E8M0 scales are powers of two
   localparam signed [TOP_W-1:0] FOLD_TOP_LIMIT = 128;  // folded magnitude 2^128 and above
 
   input clk;
@@ -60,7 +63,8 @@ module hh_deq_chunk #(
     for (i = 0; i < DOT_WIDTH; i = i + 1) begin : g_elem
       // BF16 and FP4 elements take 16 bits each, FP8 and INT8 elements one byte.
       wire [ELEM_RAW_W-1:0] raw = ((dtype_s1 == DTYPE_BF16) || fp4_s1) ?
-          raw_s1[i*ELEM_RAW_W+:ELEM_RAW_W] : {8'd0, raw_s1[i*8+:8]};
+          raw_s1[i*ELEM_RAW_W+:ELEM_RAW_W] :
+          {{(ELEM_RAW_W - FP8_W) {1'b0}}, raw_s1[i*FP8_W+:FP8_W]};
 
       hh_deq_elem u_elem (
           .dtype    (dtype_s1),
@@ -82,21 +86,26 @@ module hh_deq_chunk #(
   genvar g;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      wire [7:0] code = (bfmt_s1 == BFMT_NV) ? bscale_s1[g*8+:8] : bscale_s1[(g/2)*8+:8];
+      wire [SCALE_W-1:0] code =
+          (bfmt_s1 == BFMT_NV) ? bscale_s1[g*SCALE_W+:SCALE_W] : bscale_s1[(g/2)*SCALE_W+:SCALE_W];
       wire used = !narrow_s1 || (g < GROUPS / 2);
 
       // E8M0
-      wire [DEC_EXP_W-1:0] mx_exp = {1'b0, code} - E8M0_BIAS;
-      wire mx_nan = (code == 8'hFF);
+      wire [DEC_EXP_W-1:0] mx_exp = {{(DEC_EXP_W - SCALE_W) {1'b0}}, code} - E8M0_BIAS;
+      wire mx_nan = &code;
 
       // E4M3
-      wire nv_normal = (code[6:3] != 4'd0);
-      wire [DEC_EXP_W-1:0] nv_exp = {5'd0, nv_normal ? code[6:3] : 4'd1} - FP8_EXP_OFFSET;
-      wire nv_nan = (code[6:0] == 7'h7F);
+      wire [FP8_EXP_W-1:0] nv_code_exp = code[6:3];
+      wire [FP8_MAN_W-1:0] nv_code_man = code[2:0];
+      wire nv_normal = |nv_code_exp;
+      wire [DEC_EXP_W-1:0] nv_exp =
+          {{(DEC_EXP_W - FP8_EXP_W) {1'b0}}, nv_normal ? nv_code_exp : FP8_EXP_MIN} -
+          FP8_EXP_OFFSET;
+      wire nv_nan = &{nv_code_exp, nv_code_man};
 
       wire nv = (bfmt_s1 == BFMT_NV);
       assign group_sign[g] = nv && code[7];
-      assign group_mag[g*SMAG_W+:SMAG_W] = nv ? {nv_normal, code[2:0]} : 4'd1;
+      assign group_mag[g*SMAG_W+:SMAG_W] = nv ? {nv_normal, nv_code_man} : E8M0_MAG;
       assign group_exp[g*DEC_EXP_W+:DEC_EXP_W] = nv ? nv_exp : mx_exp;
       assign group_nan[g] = fp4_s1 && used && (nv ? nv_nan : mx_nan);
     end
@@ -125,13 +134,13 @@ module hh_deq_chunk #(
 
   // FOLD
   // Exponent of the leading one, zero for a zero magnitude
-  function [2:0] lead_bit;
+  function [LEAD_W-1:0] lead_bit;
     input [FOLD_MAG_W-1:0] mag;
     integer b;
     begin
-      lead_bit = 3'd0;
+      lead_bit = {LEAD_W{1'b0}};
       for (b = 1; b < FOLD_MAG_W; b = b + 1) begin
-        if (mag[b]) lead_bit = b[2:0];
+        if (mag[b]) lead_bit = b[LEAD_W-1:0];
       end
     end
   endfunction
@@ -144,7 +153,7 @@ module hh_deq_chunk #(
       localparam integer GROUP = i / GROUP_SIZE;
       wire used = !narrow_s2 || (GROUP < GROUPS / 2);
       wire [DEC_W-1:0] plain = dec_s2[i*DEC_W+:DEC_W];
-      wire [1:0] elem_mag = plain[DEC_MAG_LSB+:2];
+      wire [FP4_MAG_W-1:0] elem_mag = plain[DEC_MAG_LSB+:FP4_MAG_W];
       wire [DEC_EXP_W-1:0] elem_exp = plain[DEC_EXP_LSB+:DEC_EXP_W];
       wire [SMAG_W-1:0] scale_mag = group_mag_s2[GROUP*SMAG_W+:SMAG_W];
       wire [DEC_EXP_W-1:0] scale_exp = group_exp_s2[GROUP*DEC_EXP_W+:DEC_EXP_W];
@@ -153,9 +162,9 @@ module hh_deq_chunk #(
       wire [DEC_EXP_W-1:0] exp = elem_exp + scale_exp;
       wire sign = plain[DEC_SIGN_BIT] ^ group_sign_s2[GROUP];
 
-      wire [2:0] lead = lead_bit(mag);
+      wire [LEAD_W-1:0] lead = lead_bit(mag);
       wire signed [TOP_W-1:0] top = {elem_exp[DEC_EXP_W-1], elem_exp} +
-          {scale_exp[DEC_EXP_W-1], scale_exp} + {{(TOP_W - 3) {1'b0}}, lead};
+          {scale_exp[DEC_EXP_W-1], scale_exp} + {{(TOP_W - LEAD_W) {1'b0}}, lead};
 
       assign folded[i*DEC_W+:DEC_W] = {sign, exp, {(DEC_MAG_W - FOLD_MAG_W) {1'b0}}, mag};
       assign fold_over[i] = used && (mag != {FOLD_MAG_W{1'b0}}) && (top >= FOLD_TOP_LIMIT);

@@ -10,7 +10,7 @@ module hh_deq_elem (
   `include "hh_arith.vh"
 
   input [DTYPE_W-1:0] dtype;
-  input [15:0] raw;  // 8-bit codes in [7:0], FP4 codes in [3:0]
+  input [BF16_W-1:0] raw;  // 8-bit codes in [7:0], FP4 codes in [3:0]
   output reg [DEC_W-1:0] elem;
   output reg nonfinite;
 
@@ -19,39 +19,54 @@ module hh_deq_elem (
   localparam signed [DEC_EXP_W-1:0] BF16_EXP_OFFSET = 134;
   localparam signed [DEC_EXP_W-1:0] FP4_EXP_OFFSET = 2;
 
+  // Subnormals take the exponent field of the smallest normal
+  localparam [FP8_EXP_W-1:0] FP8_EXP_MIN = 1;
+  localparam [BF16_EXP_W-1:0] BF16_EXP_MIN = 1;
+  localparam [FP4_EXP_W-1:0] FP4_EXP_MIN = 1;
+
   // FP8 E4M3
-  wire [3:0] fp8_exp = raw[6:3];
-  wire fp8_normal = (fp8_exp != 4'd0);
-  wire [DEC_MAG_W-1:0] fp8_mag = {4'd0, fp8_normal, raw[2:0]};
-  wire [DEC_EXP_W-1:0] fp8_scale = {5'd0, fp8_normal ? fp8_exp : 4'd1} - FP8_EXP_OFFSET;
-  wire fp8_nan = (raw[6:0] == 7'h7F);
+  wire fp8_sign = raw[7];
+  wire [FP8_EXP_W-1:0] fp8_exp = raw[6:3];
+  wire [FP8_MAN_W-1:0] fp8_man = raw[2:0];
+  wire fp8_normal = |fp8_exp;
+  wire [DEC_MAG_W-1:0] fp8_mag = {{(DEC_MAG_W - FP8_MAG_W) {1'b0}}, fp8_normal, fp8_man};
+  wire [DEC_EXP_W-1:0] fp8_scale =
+      {{(DEC_EXP_W - FP8_EXP_W) {1'b0}}, fp8_normal ? fp8_exp : FP8_EXP_MIN} - FP8_EXP_OFFSET;
+  wire fp8_nan = &{fp8_exp, fp8_man};
 
   // INT8
-  wire int8_sign = raw[7];
-  wire [DEC_MAG_W-1:0] int8_mag = int8_sign ? (~raw[7:0] + 8'd1) : raw[7:0];
+  wire [INT8_W-1:0] int8_code = raw[INT8_W-1:0];
+  wire int8_sign = int8_code[INT8_W-1];
+  wire [DEC_MAG_W-1:0] int8_mag = int8_sign ? -int8_code : int8_code;
 
   // BF16
-  wire [7:0] bf16_exp = raw[14:7];
-  wire bf16_normal = (bf16_exp != 8'd0);
-  wire [DEC_MAG_W-1:0] bf16_mag = {bf16_normal, raw[6:0]};
-  wire [DEC_EXP_W-1:0] bf16_scale = {1'b0, bf16_normal ? bf16_exp : 8'd1} - BF16_EXP_OFFSET;
-  wire bf16_special = (bf16_exp == 8'hFF);
+  wire bf16_sign = raw[15];
+  wire [BF16_EXP_W-1:0] bf16_exp = raw[14:7];
+  wire [BF16_MAN_W-1:0] bf16_man = raw[6:0];
+  wire bf16_normal = |bf16_exp;
+  wire [DEC_MAG_W-1:0] bf16_mag = {bf16_normal, bf16_man};
+  wire [DEC_EXP_W-1:0] bf16_scale =
+      {{(DEC_EXP_W - BF16_EXP_W) {1'b0}}, bf16_normal ? bf16_exp : BF16_EXP_MIN} - BF16_EXP_OFFSET;
+  wire bf16_special = &bf16_exp;
 
   // FP4 E2M1, before its block scale
-  wire [1:0] fp4_exp = raw[2:1];
-  wire fp4_normal = (fp4_exp != 2'd0);
-  wire [DEC_MAG_W-1:0] fp4_mag = {6'd0, fp4_normal, raw[0]};
-  wire [DEC_EXP_W-1:0] fp4_scale = {7'd0, fp4_normal ? fp4_exp : 2'd1} - FP4_EXP_OFFSET;
+  wire fp4_sign = raw[3];
+  wire [FP4_EXP_W-1:0] fp4_exp = raw[2:1];
+  wire [FP4_MAN_W-1:0] fp4_man = raw[0];
+  wire fp4_normal = |fp4_exp;
+  wire [DEC_MAG_W-1:0] fp4_mag = {{(DEC_MAG_W - FP4_MAG_W) {1'b0}}, fp4_normal, fp4_man};
+  wire [DEC_EXP_W-1:0] fp4_scale =
+      {{(DEC_EXP_W - FP4_EXP_W) {1'b0}}, fp4_normal ? fp4_exp : FP4_EXP_MIN} - FP4_EXP_OFFSET;
 
   // SELECT
   always @(*) begin
     case (dtype)
       DTYPE_FP8: begin
-        elem      = {raw[7], fp8_scale, fp8_mag};
+        elem      = {fp8_sign, fp8_scale, fp8_mag};
         nonfinite = fp8_nan;
       end
       DTYPE_FP4: begin
-        elem      = {raw[3], fp4_scale, fp4_mag};
+        elem      = {fp4_sign, fp4_scale, fp4_mag};
         nonfinite = 1'b0;
       end
       DTYPE_INT8: begin
@@ -59,7 +74,7 @@ module hh_deq_elem (
         nonfinite = 1'b0;
       end
       default: begin
-        elem      = {raw[15], bf16_scale, bf16_mag};
+        elem      = {bf16_sign, bf16_scale, bf16_mag};
         nonfinite = bf16_special;
       end
     endcase

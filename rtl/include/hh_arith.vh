@@ -14,6 +14,24 @@ localparam DEC_MAG_LSB = 0;
 localparam DEC_EXP_LSB = DEC_MAG_W;
 localparam DEC_SIGN_BIT = DEC_MAG_W + DEC_EXP_W;
 
+// CACHE ELEMENT CODES
+// A magnitude width counts the hidden bit.
+localparam INT8_W = 8;
+localparam FP8_W = 8;  // E4M3
+localparam FP8_EXP_W = 4;
+localparam FP8_MAN_W = 3;
+localparam FP8_MAG_W = 1 + FP8_MAN_W;
+localparam BF16_EXP_W = 8;
+localparam BF16_MAN_W = 7;
+localparam BF16_MAG_W = 1 + BF16_MAN_W;
+localparam FP4_W = 4;  // E2M1
+localparam FP4_EXP_W = 2;
+localparam FP4_MAN_W = 1;
+localparam FP4_MAG_W = 1 + FP4_MAN_W;
+
+// BLOCK SCALE CODES
+localparam SCALE_W = 8;  // E8M0 for MX, E4M3 for NV
+
 // KEY ELEMENT
 // The key format that hh_score reads, with the same value rule. A decoded element
 // maps to it exactly, its magnitude zero-extended and its exponent sign-extended.
