@@ -21,7 +21,7 @@ module hh_kvf_slot_chk (
   // unless the line is shorter than the distance between a slot's read and
   // its next hand-back.
   initial begin
-    a_lag_fits : assert (V_DELAY + 2 <= BEATS - AHEAD_BEATS);
+    a_lag_fits : assert (V_DELAY + ROPE_LAT + 2 <= BEATS - AHEAD_BEATS);
   end
 
   // PORT EVENTS
