@@ -239,7 +239,9 @@ def scenario_fp4_prefill(seed):
 
 def scenario_fp4_partition(seed):
     """Partition jobs merged by merge jobs, with the same context as one decode, MX and NV
-    at every d, and a prefill block split the same way at G = 2."""
+    at every d, and a prefill block split the same way at G = 2. Further partition jobs and
+    their merges take the other pairs of d and scale mode of each format, at G = 1, 2 and 8
+    and every page size."""
     case = Fp4Case(seed)
     for bfmt, d, smode in ((MX, 64, HEAD), (NV, 128, NONE), (MX, 256, NONE),
                            (NV, 256, HEAD)):
@@ -255,6 +257,17 @@ def scenario_fp4_partition(seed):
                                     part_pages=2, part_count=4, tsize=4,
                                     tindex=case.add_tree(tree_mask.chain_tree(4))))
     case.submit(case.merge_job(part))
+
+    # the other forms
+    others = ((MX, 128, NONE, 1), (MX, 128, HEAD, 2), (MX, 64, NONE, 8), (MX, 256, HEAD, 1),
+              (NV, 64, NONE, 2), (NV, 64, HEAD, 8), (NV, 128, HEAD, 1), (NV, 256, NONE, 8))
+    for number, (bfmt, d, smode, group) in enumerate(others):
+        page_size = 16 << (number % 3)
+        seq = case.add_fp4_sequence(300, page_size, bfmt, d, heads=2)
+        count = -(-seq.length // page_size)
+        part = case.submit(case.fp4_job(seq, smode, opcode=PARTITION, group=group, kvheads=2,
+                                        part_pages=3, part_count=-(-count // 3)))
+        case.submit(case.merge_job(part))
     case.run()
     expect_code(case, 0, range(len(case.descs)))
     return case

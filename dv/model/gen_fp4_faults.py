@@ -26,6 +26,24 @@ def with_fields(desc, **fields):
     return desc
 
 
+def misaligned(desc, fields):
+    """fields with Q_ADDR, OUT_ADDR or AUX_ADDR given as None moved off their alignment."""
+    steps = dict(q_addr=32, out_addr=32, aux_addr=8)
+    return {key: getattr(desc, key) + steps[key] if value is None and key in steps else value
+            for key, value in fields.items()}
+
+
+def heads_past(case, desc):
+    """KV_FIRST + KV_HEADS less the most KV heads that checks 14 and 15 admit, the second
+    None for a reserved BLOCK_FMT."""
+    heads = desc.kvfirst + desc.kvheads
+    slice_heads = case.regs.page_stride // (desc.page_size * desc.head_dim // 2)
+    if desc.bfmt not in (MX, NV):
+        return heads - slice_heads, None
+    run = desc.page_size * fp.block_bytes(desc.head_dim, desc.bfmt)
+    return heads - slice_heads, heads - case.regs.scale_stride // run
+
+
 # PARSE CHECKS
 
 
@@ -69,6 +87,18 @@ def scenario_fp4_malformed(seed):
         if fields.get("q_addr", 0) is None:
             fields = dict(fields, q_addr=desc.q_addr + 32)
         checked(case, with_fields(desc, **fields), name)
+
+    # check 15 one KV head past its bound, behind an earlier check
+    for name, seq, smode, fields in (("MAL_ALIGN", nv, NONE, dict(out_addr=None)),
+                                     ("MAL_ALIGN", nv, HEAD, dict(aux_addr=None)),
+                                     ("MAL_POSITION", mx, NONE, dict(qpos=1)),
+                                     ("MAL_PARTITION", mx, HEAD, dict(part_pages=1))):
+        desc = case.fp4_job(seq, smode, group=4, kvfirst=16)
+        with_fields(desc, **misaligned(desc, fields))
+        slice_past, scale_past = heads_past(case, desc)
+        if scale_past != 1 or slice_past > 0:
+            raise AssertionError("the descriptor is not one KV head past the bound of check 15")
+        checked(case, desc, name)
     return case
 
 
@@ -76,8 +106,10 @@ def scenario_fp4_stride_zero(seed):
     """SCALE_STRIDE left at 0: every FP4 job fails check 15 in scale modes 0 and 1, with
     MX and NV (FP-3), alone, behind an earlier check, and hiding a later one."""
     case = Fp4Case(seed, scale_stride=0)
+    seqs = []
     for bfmt, d in ((MX, 64), (MX, 256), (NV, 128)):
         seq = case.add_fp4_sequence(40, 16, bfmt, d, heads=1)
+        seqs.append(seq)
         for smode in (NONE, HEAD):
             checked(case, case.fp4_job(seq, smode, group=8), "MAL_SCALE_STRIDE")
             checked(case, case.fp4_job(seq, smode, opcode=PREFILL, group=2, tokens=4, qpos=3),
@@ -86,6 +118,54 @@ def scenario_fp4_stride_zero(seed):
         desc = case.fp4_job(seq, HEAD, group=8)
         checked(case, with_fields(desc, out_addr=desc.out_addr + 32), "MAL_ALIGN")
         checked(case, case.fp4_job(seq, HEAD, group=8, bfmt=2), "MAL_DTYPE")
+
+    # scale mode 0 behind check 12, and check 14 one KV head past its bound in front of 15
+    for seq in seqs:
+        desc = case.fp4_job(seq, NONE, group=8)
+        checked(case, with_fields(desc, out_addr=desc.out_addr + 32), "MAL_ALIGN")
+    for bfmt in (MX, NV):
+        seq = case.add_fp4_sequence(40, 64, bfmt, 256, heads=1)
+        for smode in (NONE, HEAD):
+            desc = case.fp4_job(seq, smode, group=8, kvfirst=32)
+            if heads_past(case, desc)[0] != 1:
+                raise AssertionError("the descriptor is not one KV head past the bound of "
+                                     "check 14")
+            checked(case, desc, "MAL_SLICE_STRIDE")
+    return case
+
+
+def scenario_fp4_slice_bounds(seed):
+    """Check 14 one KV head past its bound while check 15 holds, in scale modes 0 and 1,
+    alone and behind an earlier check. At PAGE_STRIDE 64 KB and SCALE_STRIDE 8 KB an MX job
+    meets the bound of check 14 at half the KV heads that check 15 admits. Every descriptor
+    is rejected, so the job reads nothing."""
+    case = Fp4Case(seed, page_stride=64 * 1024, scale_stride=8192)
+    wide = case.add_fp4_sequence(40, 64, MX, 256, heads=1)
+    narrow = case.add_fp4_sequence(40, 32, MX, 128, heads=1)
+    plan = [
+        # alone
+        ("MAL_SLICE_STRIDE", wide, NONE, 8, 1, {}),
+        ("MAL_SLICE_STRIDE", wide, HEAD, 0, 9, {}),
+        ("MAL_SLICE_STRIDE", narrow, NONE, 30, 3, {}),
+        ("MAL_SLICE_STRIDE", narrow, HEAD, 32, 1, {}),
+        ("MAL_SLICE_STRIDE", wide, NONE, 8, 1, dict(opcode=PARTITION, part_pages=1,
+                                                    part_count=1)),
+
+        # behind an earlier check
+        ("MAL_DTYPE", wide, NONE, 8, 1, dict(bfmt=2)),
+        ("MAL_GROUP", narrow, HEAD, 32, 1, dict(group=0)),
+        ("MAL_TOKENS", wide, HEAD, 7, 2, dict(tokens=2)),
+        ("MAL_ALIGN", wide, NONE, 8, 1, dict(out_addr=None)),
+        ("MAL_ALIGN", narrow, HEAD, 31, 2, dict(aux_addr=None)),
+    ]
+    for name, seq, smode, kvfirst, kvheads, fields in plan:
+        desc = case.fp4_job(seq, smode, group=4, kvfirst=kvfirst, kvheads=kvheads)
+        with_fields(desc, **misaligned(desc, fields))
+        slice_past, scale_past = heads_past(case, desc)
+        if slice_past != 1 or (scale_past is not None and scale_past > 0):
+            raise AssertionError("the descriptor is not one KV head past the bound of check "
+                                 "14 alone")
+        checked(case, desc, name)
     return case
 
 
@@ -335,6 +415,7 @@ def scenario_fp4_reset(seed):
 SCENARIOS = {
     "fp4_malformed": (scenario_fp4_malformed, 221),
     "fp4_stride_zero": (scenario_fp4_stride_zero, 222),
+    "fp4_slice_bounds": (scenario_fp4_slice_bounds, 229),
     "fp4_parse_edges": (scenario_fp4_parse_edges, 223),
     "fp4_read_errors": (scenario_fp4_read_errors, 224),
     "fp4_scale_runs": (scenario_fp4_scale_runs, 225),
