@@ -460,8 +460,10 @@ README carries every row that is not yet covered.
      - Check 15 applies to every FP4 job whatever its scale mode, and the
        ring reservation, the scale reads and the gate's wait for scales key
        on "FP4 or scale mode 2".
-     - ``fp4_malformed`` (check 15 one token past its bound for FP4 in
-       modes 0 and 1, and with SCALE_STRIDE 0, alone and behind an earlier
-       failing check, with no read but descriptor fetches) and
+     - ``fp4_malformed`` (check 15 one KV head past its bound for FP4 in
+       modes 0 and 1, alone and behind an earlier failing check),
+       ``fp4_stride_zero`` (SCALE_STRIDE 0 in both modes, alone and behind
+       an earlier check) and ``fp4_slice_bounds`` (check 14 past its bound
+       while check 15 holds), each with no read but descriptor fetches, and
        ``fp4_parse_edges`` (the same jobs at the bound, accepted)
      - passes
