@@ -155,7 +155,7 @@ seeds land within about half a percent.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,636,862 cells (929,411 registers), area 1,039,956 µm², worst setup slack +1 ps (release 1.2: 6,637,176 cells, 0 ps) | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,645,982 cells (929,411 registers), area 1,040,441 µm², worst setup slack +5 ps (release 1.2: 6,637,176 cells, 0 ps) | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
 | `hh_score` flat, 3,000 ps | 990,260 cells, worst setup slack +155 ps (release 1.2: 988,417 cells, +108 ps) | `make synth` |
 | `hh_rope` flat, 3,000 ps | 543,527 cells, worst setup slack +43 ps | `make synth` |
@@ -230,9 +230,11 @@ is proved equal to that synthesized netlist.
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps with 1 ps to
-  spare, on a path in the output lane's multiply-add that neither the RoPE
-  nor the FP4 work changed, and the run of release 1.2 met it by 0 ps. Equivalent builds have moved by up to 60 ps. At the default effort
+- Synthesis margins are thin. The engine run meets 3,000 ps with 5 ps to
+  spare, on a path from `hh_rope`'s pass register into the first stage of a
+  pair rotator. The run of release 1.2 met it by 0 ps, and an earlier run of
+  the FP4 RTL by 1 ps on a path in the output lane's multiply-add.
+  Equivalent builds have moved by up to 60 ps. At the default effort
   the engine missed by 12 ps on a path in the merge unit's multiply-add after
   the tree-mask work, so the engine is synthesized at a higher effort
   (`tools/README.rst`).
