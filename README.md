@@ -270,9 +270,8 @@ is proved equal to that synthesized netlist.
   burst's slots only after the gate has reached them, so a fast K beat cannot
   overtake the gate. Its goal is a total over four latency drops (at least 24
   K and 24 V returns), not a minimum per drop.
-- In the gate-level runs of release 1.2, 8,030 register bits that synthesis
-  turned into constants start known rather than at X (2,901 before the RoPE
-  work). The count was not taken again on the FP4 netlist.
+- In the gate-level runs, 8,024 register bits that synthesis turned into
+  constants start known rather than at X (2,901 before the RoPE work).
 - CI's time on a machine with two cores is estimated from its CPU time, not
   measured, at about 60 minutes, above the half hour that CI aims at (CI
   below).
