@@ -224,8 +224,11 @@ PNR_NAME ?= hh_top_r1_d32
 # reset synchronizer is among them because, inside the top's own proof, the
 # checker finds no partner for its output register and would need its rule on
 # reset pulses turned off. The lanes of hh_rope are kept inside it, because the
-# proof of hh_rope as a whole gave no answer within an hour.
-PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_rope hh_rope_lane hh_score hh_wgt hh_out hh_mrg
+# proof of hh_rope as a whole gave no answer within an hour, and so are the two
+# chunk decoders of hh_deq, because hh_deq with its FP4 fold gave none in half
+# an hour.
+PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_deq_chunk hh_rope hh_rope_lane hh_score \
+  hh_wgt hh_out hh_mrg
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
 PNR_FLOW_DIRS := results reports logs
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
