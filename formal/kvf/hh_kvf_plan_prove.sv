@@ -14,8 +14,13 @@ module hh_kvf_plan_prove (
     input         sreq_room,
     input [  4:0] rob_free,
     input         sring_free_k,
-    input         sring_free_v
+    input         sring_free_v,
+    input         follow_pick
 );
+
+  localparam NUM_ROWS = 8;
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
 
   localparam BEATS = 512;
   localparam RING_BEATS = 256;
@@ -96,6 +101,49 @@ module hh_kvf_plan_prove (
     end
   end
 
+  // PASS SCALES
+  // A START item must carry the mode of the record popped with its START page.
+  // One popped record, picked freely, is followed to its START item, which
+  // covers every record. Each DATA item is then checked against the mode of
+  // the last START item, whose pass mode starts at bit I_MODE_LSB.
+  localparam I_MODE_LSB = KIND_W + TAG_W + 2 * TOFF_W + $clog2(ROB_BEATS);
+  wire rec_ring_scales = (seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (seq_kvf_rec[R_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
+  wire item_ring_scales = (item[I_MODE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (item[I_MODE_LSB+DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
+  wire start_item = item_push && (item[1:0] == KIND_START);
+  wire data_item = item_push && (item[1:0] == KIND_DATA);
+  reg [2:0] starts_q;  // START pages popped whose items have not left
+  reg follow_q;
+  reg follow_ring_q;
+  reg [2:0] follow_ahead_q;  // START items still to leave before the followed one
+  reg pass_open_q;  // a START item has left
+  reg pass_ring_q;
+  wire follow_leaves = follow_q && start_item && (follow_ahead_q == 3'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starts_q    <= 3'd0;
+      follow_q    <= 1'b0;
+      pass_open_q <= 1'b0;
+      pass_ring_q <= 1'b0;
+    end else begin
+      starts_q <= starts_q + {2'd0, kvf_rec_pop} - {2'd0, start_item};
+      if (kvf_rec_pop && follow_pick && !follow_q) begin
+        follow_q <= 1'b1;
+        follow_ring_q <= rec_ring_scales;
+        follow_ahead_q <= starts_q - {2'd0, start_item};
+      end else if (follow_q && start_item) begin
+        follow_q <= !follow_leaves;
+        follow_ahead_q <= follow_ahead_q - 3'd1;
+      end
+      if (start_item) begin
+        pass_open_q <= 1'b1;
+        pass_ring_q <= item_ring_scales;
+      end
+    end
+  end
+
   // PROPERTIES
   reg started_q;
   initial started_q = 1'b0;
@@ -128,6 +176,13 @@ module hh_kvf_plan_prove (
         assert (sused_k_q + run_beats <= RING_BEATS && sused_v_q + run_beats <= RING_BEATS);
       end
       assert (dut.sring_used_k_q == sused_k_q && dut.sring_used_v_q == sused_v_q);
+      // every START item has its popped record, and the followed one its mode
+      if (start_item) assert (starts_q != 3'd0);
+      if (kvf_rec_pop && !start_item) assert (starts_q != 3'd7);
+      if (follow_leaves) assert (item_ring_scales == follow_ring_q);
+      // a page pushes a scale run exactly when its pass reads ring scales (FP4
+      // or scale mode 2)
+      if (data_item && pass_open_q) assert (sreq_push == pass_ring_q);
     end
   end
 

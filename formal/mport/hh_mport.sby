@@ -21,6 +21,8 @@ w: read_slang -DPROVE_W -I . hh_fifo.v hh_skid.v hh_mport.v hh_mport_prove.sv --
 progress: read_slang -DPROVE_PROGRESS -I . hh_fifo.v hh_skid.v hh_mport.v hh_mport_prove.sv --top hh_mport_prove
 prep -top hh_mport_prove
 async2sync
+memory -nomap
+memory_map
 
 [files]
 ../../rtl/include/hh_defs.vh

@@ -4,7 +4,8 @@ math
 
 [options]
 mode prove
-depth 2
+state: depth 5
+math: depth 2
 
 [engines]
 smtbmc bitwuzla
