@@ -1,10 +1,13 @@
 // Scale-ring assertions of hh_kvf: reservations, run issue, beat owners and reads.
-module hh_kvf_scale_chk (
+module hh_kvf_scale_chk #(
+    parameter int NUM_ROWS = 8
+) (
     input logic clk,
     input logic rst_n
 );
 
   `include "hh_defs.vh"
+  `include "hh_stream.vh"
 
   localparam int RING = SRING_BEATS;
   localparam int RING_W = SRING_ADDR_W;
@@ -44,6 +47,43 @@ module hh_kvf_scale_chk (
   a_ring_count :
   assert property (int'(hh_kvf.u_plan.sring_used_k_q) == used_q[0]
                    && int'(hh_kvf.u_plan.sring_used_v_q) == used_q[1]);
+
+  // PASS SCALES
+  // A page reserves a run exactly when its pass reads ring scales, FP4 or scale
+  // mode 2. Each pass's answer is taken from its record when the planner pops
+  // it, and waits here until the pass's START item leaves.
+  localparam int ITEM_MODE_LSB = KIND_W + TAG_W + 2 * TOFF_W + $clog2(ROB_BEATS);
+  wire rec_ring_scales = (hh_kvf.seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (hh_kvf.seq_kvf_rec[R_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
+  wire item_ring_scales = (hh_kvf.item_in[ITEM_MODE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (hh_kvf.item_in[ITEM_MODE_LSB+DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
+  wire start_item = hh_kvf.item_push && (hh_kvf.item_in[KIND_W-1:0] == KIND_START);
+  wire data_item = hh_kvf.item_push && (hh_kvf.item_in[KIND_W-1:0] == KIND_DATA);
+
+  logic wait_ring_q[$];
+  logic pass_open_q;  // a START item has left
+  logic pass_ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_ring_q.delete();
+      pass_open_q <= 1'b0;
+      pass_ring_q <= 1'b0;
+    end else begin
+      if (start_item && wait_ring_q.size() != 0) begin
+        pass_open_q <= 1'b1;
+        pass_ring_q <= wait_ring_q.pop_front();
+      end
+      if (hh_kvf.kvf_rec_pop) wait_ring_q.push_back(rec_ring_scales);
+    end
+  end
+
+  a_start_mode :
+  assert property (start_item |-> wait_ring_q.size() != 0 && item_ring_scales == wait_ring_q[0]);
+  a_run_with_page :
+  assert property (reserve |-> data_item && pass_open_q && pass_ring_q);
+  a_page_run :
+  assert property (data_item && pass_open_q && pass_ring_q |-> reserve);
 
   // RUN ISSUE
   // The bursts of a run read its K beats and then its V beats, each exactly
@@ -229,6 +269,37 @@ module hh_kvf_scale_chk (
   a_v_read_arrived :
   assert property (read[1] |-> read_open[1]);
 
+  // RESIDENT BITS AND HELD SLOTS
+  // A ring's resident bits are its slots arrived and not yet read, and its held
+  // slots are those from the read pointer to the allocation pointer.
+  logic [RING-1:0] resident[2];
+  logic [RING-1:0] filled[2];
+  logic [RING-1:0] held[2];
+  logic [RING-1:0] window[2];
+
+  always_comb begin
+    resident[0] = hh_kvf.u_scale.g_ring[0].resident_q;
+    resident[1] = hh_kvf.u_scale.g_ring[1].resident_q;
+    for (int r = 0; r < 2; r++) begin
+      for (int s = 0; s < RING; s++) begin
+        filled[r][s] = arr_q[r][s] != rd_q[r][s];
+        held[r][s]   = rsv_q[s] != rd_q[r][s];
+        window[r][s] = (s - int'(read_slot[r]) + RING) % RING < used_q[r];
+      end
+    end
+  end
+
+  a_ring_resident :
+  assert property (resident[0] == filled[0] && resident[1] == filled[1]);
+  a_ring_held :
+  assert property (held[0] == window[0] && held[1] == window[1]);
+  a_store_empty :
+  assert property (!(store[0] && resident[0][store_slot]) && !(store[1] && resident[1][store_slot]));
+  a_mark_empty :
+  assert property (!(mark[0] && resident[0][mark_slot]) && !(mark[1] && resident[1][mark_slot]));
+  a_free_held :
+  assert property (!(free_ring[0] && used_q[0] == 0) && !(free_ring[1] && used_q[1] == 0));
+
   // Reservations never run more than one round ahead of the reads.
   logic reserve_over;
   always_comb begin
@@ -255,7 +326,9 @@ module hh_kvf_scale_chk (
 
 endmodule
 
-bind hh_kvf hh_kvf_scale_chk u_scale_chk (
+bind hh_kvf hh_kvf_scale_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_scale_chk (
     .clk  (clk),
     .rst_n(rst_n)
 );
