@@ -376,12 +376,22 @@ is proved equal to that synthesized netlist.
   RTL of release 1.2, before the scale rings grew from four to eight SRAM
   macros and before the FP4 logic of `hh_kvf`, `hh_deq`, `hh_seq` and
   `hh_cmd` was added.
-- That the scale rings never store a beat over one not yet read, and that
-  each ring slot is read once, is checked in simulation (`hh_kvf_scale_chk`)
-  but not proved. The proofs cover the reservation of block-scale runs of
-  every length (`hh_kvf_plan`) and the issue and routing of each run's beats
-  (`hh_kvf_scale`). A k-induction over every slot did not finish in 30
-  minutes at 256 or 128 slots.
+- The proof that the scale rings never store a beat over one not yet read,
+  and that each slot is read once per reservation (`hh_kvf_ring`, every slot
+  of both rings at full size, about half a minute of CPU time), assumes of
+  the planner what the proof of `hh_kvf_plan` shows: each run starts at the
+  ring pointer and fits the ring. It also relies on the four-deep request
+  queue between them keeping order, which the FIFO proof shows at a depth of
+  three, not four. A planner fault that takes the V ring's room from the K
+  count is found by the proof of `hh_kvf_plan` only at step 77, and writing
+  its trace did not end in 700 s, so such a fault would stall `make formal`
+  rather than fail it. The planner's ring counts are also checked in
+  simulation (`hh_kvf_scale_chk`).
+- The `key` task of the `hh_kvf_gate` proof takes the gate's own residency
+  and scale decisions as its definition of a ready key, so a gate that reads
+  a key before its V beat 0 is resident passes it. That only resident beats
+  are read is asserted in simulation (`a_read_k_resident`,
+  `a_read_v_resident`).
 - Block-scale runs are cut at every 256-byte boundary, so a run that starts
   inside a 256-byte window can take one burst more than it needs.
 - The synthesis of `hh_kvf` alone at 3,000 ps meets it by 1 ps (`make
