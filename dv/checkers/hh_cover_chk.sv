@@ -131,8 +131,7 @@ module hh_cover_chk #(
   localparam [2:0] LAYOUT_FP4_HALF = 3'd6;
   localparam [2:0] LAYOUT_FP4_SPLIT = 3'd7;
   localparam GROUPS = DOT_WIDTH / 16;  // 16-element groups of a chunk, one NV block each
-  localparam SN_W = 5;  // scale run length field of hh_kvf_scale's requests
-  localparam SREQ_W = TAG_W + SN_W + SRING_ADDR_W + ADDR_W;
+  localparam SREQ_W = TAG_W + SRUN_N_W + SRING_ADDR_W + ADDR_W;
 
   input logic clk;
   input logic rst_n;
@@ -676,8 +675,8 @@ module hh_cover_chk #(
   end
 
   wire [TAG_W-1:0] sreq_tag = sreq[0+:TAG_W];
-  wire [SN_W-1:0] sreq_n = sreq[TAG_W+:SN_W];
-  wire [SRING_ADDR_W-1:0] sreq_ring = sreq[TAG_W+SN_W+:SRING_ADDR_W];
+  wire [SRUN_N_W-1:0] sreq_n = sreq[TAG_W+:SRUN_N_W];
+  wire [SRING_ADDR_W-1:0] sreq_ring = sreq[TAG_W+SRUN_N_W+:SRING_ADDR_W];
   wire fp4_run = sreq_pop && fp4_tag_q[sreq_tag];
   wire [5:0] fp4_run_beats = {1'b0, sreq_n} + 6'd1;
 

@@ -17,12 +17,14 @@ module hh_kvf_ring_prove (
     input [ 6:0] entry_in
 );
 
-  localparam RING = 256;
-  localparam RW = 8;  // ring slot
+  `include "hh_defs.vh"
+
+  localparam RING = SRING_BEATS;
+  localparam RW = SRING_ADDR_W;  // ring slot
   localparam ROUTE_DEPTH = 128;
   localparam QW = 7;  // route entry
-  localparam RUN_N_LSB = 2;
-  localparam RUN_SLOT_LSB = 7;
+  localparam RUN_N_LSB = TAG_W;
+  localparam RUN_SLOT_LSB = RUN_N_LSB + SRUN_N_W;
 
   // FOLLOWED SLOT STATES
   localparam [2:0] SLOT_FREE = 3'd0;
@@ -100,7 +102,7 @@ module hh_kvf_ring_prove (
   wire ar_done = kvf_m_arvalid && mp_kvf_arready;
   wire [8:0] ar_beats = {1'b0, kvf_m_arlen} + 9'd1;
   wire [RW-1:0] pop_slot = sreq[RUN_SLOT_LSB+:RW];
-  wire [5:0] pop_beats = {1'b0, sreq[RUN_N_LSB+:5]} + 6'd1;
+  wire [SRUN_N_W:0] pop_beats = {1'b0, sreq[RUN_N_LSB+:SRUN_N_W]} + 1'b1;
   wire active = (dut.ring_v_q == ring);
   wire read = ring ? dut.g_ring[1].read : dut.g_ring[0].read;
   wire [RW-1:0] read_ptr = ring ? dut.g_ring[1].read_ptr_q : dut.g_ring[0].read_ptr_q;
