@@ -103,8 +103,9 @@ def scenario_fp4_malformed(seed):
 
 
 def scenario_fp4_stride_zero(seed):
-    """SCALE_STRIDE left at 0: every FP4 job fails check 15 in scale modes 0 and 1, with
-    MX and NV (FP-3), alone, behind an earlier check, and hiding a later one."""
+    """SCALE_STRIDE left at 0: FP4 jobs in scale modes 0 and 1, with MX and NV (FP-3),
+    fail check 15 alone, behind an earlier check and hiding a later one, and are hidden
+    behind check 14 one KV head past its bound."""
     case = Fp4Case(seed, scale_stride=0)
     seqs = []
     for bfmt, d in ((MX, 64), (MX, 256), (NV, 128)):
