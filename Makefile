@@ -258,7 +258,8 @@ pnr-flow: pnr-synth
 	  status=$$?; tail -n 40 $(PNR_DIR)/flow.log; exit $$status
 
 # 64 reorder-buffer macros, 8 for the two scale rings and 4 for the merge unit's
-# row buffer. A macro that synthesis drops for unread outputs fails the check.
+# row buffer at the default PNR_PARAMS. A macro that synthesis drops for unread
+# outputs fails the check.
 PNR_MACROS ?= 76
 pnr-check:
 	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --corners WC BC \

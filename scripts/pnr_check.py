@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Fail a routed block on unrouted nets, router DRC violations or negative slack."""
+"""Fail a routed block on unrouted nets, router DRC violations, negative slack or a
+missing SRAM macro."""
 
 import argparse
 import json
