@@ -384,9 +384,9 @@ is proved equal to that synthesized netlist.
   queue between them keeping order, which the FIFO proof shows at a depth of
   three, not four. A planner fault that takes the V ring's room from the K
   count is found by the proof of `hh_kvf_plan` only at step 77, and writing
-  its trace did not end in 700 s, so such a fault would stall `make formal`
-  rather than fail it. The planner's ring counts are also checked in
-  simulation (`hh_kvf_scale_chk`).
+  its trace had not ended 6 minutes later, so such a fault fails `make
+  formal` at the job's time-out of 900 s, without a trace. The planner's ring
+  counts are also checked in simulation (`hh_kvf_scale_chk`).
 - The `key` task of the `hh_kvf_gate` proof takes the gate's own residency
   and scale decisions as its definition of a ready key, so a gate that reads
   a key before its V beat 0 is resident passes it. That only resident beats
