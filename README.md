@@ -406,12 +406,11 @@ is proved equal to that synthesized netlist.
 - `fp4_abort_long_runs` recovers from its faults in 1,334 to 1,686 cycles on
   eight seeds, against the limit of 2,000, because its faults fall on d = 256
   jobs with 1 KB scale runs and latencies of up to 600 cycles.
-- The field positions of a scale-run request are declared in both
-  `hh_kvf_plan` and `hh_kvf_scale`, and the cover checker keeps its own copy
-  of the request's width, because the definitions file that could hold them
-  once is also included by that checker, which declares the same names. The
-  E8M0 bias and the FP8 exponent offset are declared in both `hh_deq_elem`
-  and `hh_deq_chunk`.
+- Some constants of the FP4 logic are declared more than once: the field
+  positions of a scale-run request in `hh_kvf_plan` and `hh_kvf_scale`, the
+  width of a beat part in `hh_kvf`, `hh_kvf_gate` and `hh_kvf_lane`, and the
+  FP8 exponent offset and subnormal exponent in `hh_deq_elem` and
+  `hh_deq_chunk`. The definitions file could hold each once.
 - The coverage run takes 24 runs, each a test and a seed: 21 picked as the
   cheapest set that reaches every line, branch and cover point of the 43
   runs they replaced, and three FP4 runs picked for the FP4 cover points. The
