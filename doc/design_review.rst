@@ -312,7 +312,7 @@ README carries every row that is not yet covered.
        K and V is a register, and their write queues hold six beats so that
        the throughput floors still hold. The port-mode gate in front of the
        K and V ports stays, one or two gates after the mode registers.
-     - ``make pnr`` (WC setup met by 136.9 ps), the ``perf_*`` runs of ``make
+     - ``make pnr`` (WC setup met by 64.8 ps), the ``perf_*`` runs of ``make
        test``, and the port tests ``kv_stall``, ``kv_stall_errors``,
        ``kv_stall_reset``, ``burst_edge_errors``, ``reset_ports``,
        ``reset_ports_short``, ``reset_access`` and ``reg_overlap``
@@ -326,7 +326,7 @@ README carries every row that is not yet covered.
      - Hold is repaired after clock tree synthesis and after global routing
        to 20 ps of slack, and a hook after detailed routing repairs it again
        on the extracted wires to 5 ps and routes the changed nets.
-     - ``make pnr`` (BC hold met by 13.1 ps, WC hold by 64.2 ps, no router
+     - ``make pnr`` (BC hold met by 13.7 ps, WC hold by 72.3 ps, no router
        violation)
      - passes
    * - TM-1
