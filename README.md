@@ -144,7 +144,7 @@ These run outside CI. The tools each step uses are listed in
 | line and branch coverage from a random initial state, and the 159 cover points | 90 % | 99.6 % lines, 99.4 % branches, 159 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 69 rows: 50 killed, 17 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72 and M76 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| seed soak: the 109 tests of `dv/tests/soak.txt` on new seed 303, on the RTL of release 1.2; the seeded FP4 tests but the throughput runs, and the FP4 unit tests, on new seeds 301 to 305, on the FP4 RTL before its last fix (release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 109 passed on seed 303; of the 115 FP4 runs 113 passed, and the other two, two seeds of `deq_unit_codes` that wrote one vector file side by side, passed alone (each seed now has its own file). The six tests added for the review of release 1.2 (`overlap_*`, `*_late_errors`) and the four FP4 tests added last (`fp4_random_mix`, `fp4_random_mix_fast`, `fp4_abort_long_runs`, `fp4_run_lengths`) passed on new seeds 401 to 405, 50 runs on this tree | `make soak SOAK_SEEDS=303`; the FP4 runs by the test runner on those seeds (`dv/run_tests.py --seed`); `make soak SOAK_SEEDS=401-405 ONLY='overlap_\|late_errors\|fp4_random_mix\|fp4_abort_long_runs\|fp4_run_lengths'` |
+| seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 501, on the RTL of release 1.3 (release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 137 runs passed (40.9 CPU minutes) | `make soak SOAK_SEEDS=501` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures are those of the
@@ -161,11 +161,11 @@ seeds land within about half a percent.
 | `hh_rope` flat, 3,000 ps | 543,527 cells, worst setup slack +43 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| release 1.2: layout at 1 × 32 (whole engine, 72 SRAM macros, 1,011,749 standard cells): nets routed, router DRC | 0 unrouted, 0 violations | `make pnr` |
-| release 1.2: layout at 1 × 32: worst setup slack WC / BC | +41.5 ps / +446.1 ps | `make pnr` |
-| release 1.2: layout at 1 × 32: worst hold slack WC / BC | +49.2 ps / +5.8 ps | `make pnr` |
-| release 1.2: routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
-| release 1.2: synthesized netlist against the RTL: the ten units, the reset synchronizer, the 16 lanes of `hh_rope` and the top's own logic, each alone | all 29 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
+| layout at 1 × 32 (whole engine, 76 SRAM macros, 1,030,474 standard cells): nets routed, router DRC | 0 unrouted, 0 violations (release 1.2: 72 macros, 1,011,749 cells) | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +64.8 ps / +533.6 ps (release 1.2: +41.5 / +446.1 ps) | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +72.3 ps / +13.7 ps (release 1.2: +49.2 / +5.8 ps) | `make pnr` |
+| routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
+| synthesized netlist against the RTL: the ten units, the reset synchronizer, the 16 lanes of `hh_rope`, the two chunk decoders of `hh_deq` and the top's own logic, each alone | all 30 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
 
 The engine is too large to synthesize flat on our machine (a flat run went
 past 15 GB and was stopped by the kernel), so the engine run keeps
@@ -194,15 +194,15 @@ is proved equal to that synthesized netlist.
 ## Known issues
 
 - The layout's margins are thin and its hold repair is heavy. WC setup is
-  met by 41.5 ps, on the path from the input `axm_wready` through the load
-  enable of the M port's W slice. The layout before the RoPE lanes were kept
-  met it by 1.1 ps on the like path of `axm_awready`, and the release-1.1
-  layout by 118.0 ps, so placements move this path by tens of picoseconds.
-  BC hold is met by 5.8 ps, at the output `axm_wdata[106]`. The clock tree's
-  skew is 159.3 ps at WC, and hold takes 231,064 buffers in four repairs,
-  about a quarter of the standard cells.
-  The repair after clock tree synthesis stops at its buffer limit, and the
-  later repairs finish the work (`syn/pnr/README.rst`).
+  met by 64.8 ps, inside an output lane's multiply-add. The path from the
+  input `axm_wready` through the load enable of the M port's W slice met it
+  by 41.5 ps in release 1.2 and by 12.2 ps in an earlier layout of the FP4
+  RTL, and by 1.1 ps on the like path of `axm_awready` before the RoPE lanes
+  were kept, so placements move these paths by tens of picoseconds. BC hold
+  is met by 13.7 ps. The clock tree's skew is 178.4 ps at WC, and hold takes
+  229,828 buffers in four repairs, about a fifth of the standard cells. The
+  repair after clock tree synthesis stops at its buffer limit, and the later
+  repairs finish the work (`syn/pnr/README.rst`).
 - The K and V ports keep a port-mode gate in front of their registers
   (`hh_rd_guard`): ARVALID and RVALID are masked until the port is live and
   RREADY is held high in the quiet interval, one or two gates after the mode
@@ -323,9 +323,11 @@ is proved equal to that synthesized netlist.
   read failed. The tie between `SCORE_TREE_LAT` and the stages of
   `hh_score_tree` is checked by an assertion in simulation, not at build time.
 
-- The proof of `hh_out` against its RTL took 2,980 s of its 3,600 s budget
-  in the layout run, on a machine loaded several times over, so a busier run
-  could end without an answer. The 16 lanes of `hh_rope` and the reset
+- The search times of the layout's proofs against the RTL move a great deal
+  with the machine's load. The proof of `hh_out` took 113 s in the layout
+  run of release 1.3 and 2,980 s of its 3,600 s budget in that of release
+  1.2, on a machine loaded several times over, so a busier run could end
+  without an answer. The 16 lanes of `hh_rope` and the reset
   synchronizer have no reset input and are proved from any power-up state.
   No gate-level run rotates keys, and the routed netlist has no gate-level
   run.
@@ -371,11 +373,6 @@ is proved equal to that synthesized netlist.
   proof covers the phase level, with the step to the whole of `hh_rope`
   taken from the unit's structure. Under load one eqy proof (M41) once ran
   past its 600 s time-out before it passed.
-- Block-scaled FP4 caches are not yet laid out. `make pnr`, its report check
-  and the proofs of the routed netlist against the RTL were last run on the
-  RTL of release 1.2, before the scale rings grew from four to eight SRAM
-  macros and before the FP4 logic of `hh_kvf`, `hh_deq`, `hh_seq` and
-  `hh_cmd` was added.
 - The proof that the scale rings never store a beat over one not yet read,
   and that each slot is read once per reservation (`hh_kvf_ring`, every slot
   of both rings at full size, about half a minute of CPU time), assumes of
@@ -419,30 +416,22 @@ is proved equal to that synthesized netlist.
 
 ## Release
 
-Release 1.2 is the tree of the commit that names it (tagged `v1.2`). It adds
-rotary position embedding applied to keys as they load, the second item of
-the later work, to every feature of release 1.1 (tree masks for speculative
-decoding) and release 1.0. Every check of the release passes on its RTL.
-Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
-synthesized netlist leaves reset with its control outputs known and runs a
-decode job bit-exactly (`make gate`, run on that RTL with the testbench as it
-was before its counted error ranges, late-read check and alternative
-outcomes were added), and the layout at 1 × 32 routes every net with no
-router violation and meets setup and hold at WC and BC (`make pnr`). The
-routed netlist is proved equal to the synthesized netlist, and that netlist
-to the RTL unit by unit, `hh_rope` and its lanes included.
+Release 1.3 is the tree of the commit that names it (tagged `v1.3`). It adds
+block-scaled FP4 key-value caches, the third item of the later work, to every
+feature of release 1.2 (rotary position embedding on key load), release 1.1
+(tree masks for speculative decoding) and release 1.0. Every check of the
+release passes on its RTL. Synthesis of the shipped 8 × 128 engine meets
+3.0 ns (`make synth`), the synthesized netlist leaves reset with its control
+outputs known and runs a decode job bit-exactly (`make gate`), and the layout
+at 1 × 32, with the eight SRAM macros of the scale rings, routes every net
+with no router violation and meets setup and hold at WC and BC (`make pnr`).
+The routed netlist is proved equal to the synthesized netlist, and that
+netlist to the RTL unit by unit, the lanes of `hh_rope` and the chunk
+decoders of `hh_deq` included. The VERSION register reads 1.3 (0x00010003).
+No known issue is data corruption or a hang. Of the later work, soft-capping
+and ALiBi, and the backward pass are not built.
 
-This tree adds block-scaled FP4 caches, the third item of the later work, to
-release 1.2. Its tests pass in `make test`, and its coverage, cover points,
-mutant rows and proofs are in the CI targets. Synthesis of the engine meets
-3.0 ns on its RTL (`make synth`) and the gate-level runs pass (`make gate`).
-It is not yet release 1.3, because `make pnr` and the proofs of the routed
-netlist have not been run on its RTL, whose scale rings now take eight SRAM
-macros in place of four, and because the proof that no scale beat is stored
-over an unread one covers runs and routing but not every ring slot (Known
-issues). The VERSION register still reads 1.2 (0x00010002). No known issue is
-data corruption or a hang. Of the later work, soft-capping and ALiBi, and the
-backward pass are not built.
+Release 1.2 (tagged `v1.2`) added rotary position embedding to release 1.1.
 
 ## CI
 
