@@ -144,6 +144,7 @@ These run outside CI. The tools each step uses are listed in
 | line and branch coverage from a random initial state, and the 159 cover points | 90 % | 99.6 % lines, 99.4 % branches, 159 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 69 rows: 50 killed, 17 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72 and M76 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| every test of the list on every listed seed, on the RTL of release 1.3 | no failure | 278 runs passed (100.6 CPU minutes) | `make test` |
 | seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 501, on the RTL of release 1.3 (release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 137 runs passed (40.9 CPU minutes) | `make soak SOAK_SEEDS=501` |
 
 Keys per cycle count from the first K or V beat to the last completion's
@@ -213,8 +214,8 @@ is proved equal to that synthesized netlist.
   `perf_bf16` at 0.455, `perf_rope_bf16` at 0.456, `perf_tok_d256` at 0.457
   and `perf_tree_bf16` at 0.458. The one-key-per-cycle streams sit between
   91.7 % and 92.4 % of one key per cycle against floors of 90 % (the FP4
-  streams at 95.0 % and 95.4 %), the RoPE
-  prefill at 0.867 against 0.85, and seeds differ by about half a percent.
+  streams at 95.0 % and 95.4 %), the RoPE prefill at 0.867 against 0.85,
+  and seeds differ by about half a percent.
   In the stream runs the port moves one beat per cycle, and the memory model,
   which serves due bursts in random order, delays some bursts past 500
   cycles; inside each d = 256 pass the gate waits several hundred cycles for
@@ -272,9 +273,9 @@ is proved equal to that synthesized netlist.
   K and 24 V returns), not a minimum per drop.
 - In the gate-level runs, 8,024 register bits that synthesis turned into
   constants start known rather than at X (2,901 before the RoPE work).
-- CI's time on a machine with two cores is estimated from its CPU time, not
-  measured, at about 60 minutes, above the half hour that CI aims at (CI
-  below).
+- CI takes 74 minutes on two cores (CI below), inside its limit of 120
+  minutes but far above the half hour that it aims at. Most of it is `make
+  test` (63 minutes of CPU time) and the mutant runs (21).
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
   `rtl/common`). A generator that comes to read a file elsewhere needs its
@@ -322,13 +323,12 @@ is proved equal to that synthesized netlist.
   the key check beside it skips jobs that are aborted or whose query or bitmap
   read failed. The tie between `SCORE_TREE_LAT` and the stages of
   `hh_score_tree` is checked by an assertion in simulation, not at build time.
-
 - The search times of the layout's proofs against the RTL move a great deal
   with the machine's load. The proof of `hh_out` took 113 s in the layout
   run of release 1.3 and 2,980 s of its 3,600 s budget in that of release
   1.2, on a machine loaded several times over, so a busier run could end
-  without an answer. The 16 lanes of `hh_rope` and the reset
-  synchronizer have no reset input and are proved from any power-up state.
+  without an answer. The 16 lanes of `hh_rope` and the reset synchronizer
+  have no reset input and are proved from any power-up state.
   No gate-level run rotates keys, and the routed netlist has no gate-level
   run.
 - Rotated keys are held to the accuracy target only inside the arithmetic
@@ -356,9 +356,9 @@ is proved equal to that synthesized netlist.
   The longest lag seen is 5 cycles. Per-token and block-scale reads and merge
   jobs are not charged by that check.
 - The interface gives no row for a block-table, K/V page, per-token scale or
-  block-scale read that meets an output or partial-state write of its own job or of a
-  later job, nor for a merge job's partial-state read that meets a later
-  job's write. The tests of reads that meet writes whose order is free accept
+  block-scale read that meets an output or partial-state write of its own
+  job or of a later job, nor for a merge job's partial-state read that meets
+  a later job's write. The tests of reads that meet writes whose order is free accept
   every mix of old and new beats, but the runs so far met each read region in
   one order only, never a mix.
 - The read-out of `hh_out` now wins the merge unit's row-buffer banks over the
@@ -456,27 +456,30 @@ than -O1 for runs a fifth longer, and `make coverage` runs the 24 test and
 seed runs of `dv/coverage/README.rst`. `make formal` runs each task of a
 proof file on its own, longest first.
 
-In a clean clone with an empty HOME on the eight-core machine of our
-development, `.ci/run` passed on this tree in 18.5 minutes of wall time (the
-installs were already in the package cache) and 117 minutes of CPU time. A
-gate-level run shared the machine for its first eight minutes.
+In a clean clone with an empty HOME, `.ci/run` passed on this tree in 25.4
+minutes of wall time and 130 minutes of CPU time, pinned to six cores of the
+eight-core machine of our development while a second run of it used the
+other two (the installs were already in the package cache).
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 1.8 minutes | 1.5 minutes |
-| `make test` (174 runs) | 10.2 minutes | 60.6 minutes |
-| `make accuracy` | 1.6 minutes | 6.6 minutes |
-| coverage build, in the background | 3.5 minutes | 6.0 minutes |
-| `make coverage` (24 runs) | 1.1 minutes | 6.2 minutes |
-| `make formal`, in the background | 14.7 minutes | 17.6 minutes |
-| `make mutants` (69 rows) | 3.7 minutes | 18.3 minutes |
+| `make lint`, `make elab`, `make test-model` | 2.5 minutes | 1.6 minutes |
+| `make test` (175 runs) | 14.3 minutes | 62.9 minutes |
+| `make accuracy` | 1.9 minutes | 6.9 minutes |
+| coverage build, in the background | 4.5 minutes | 6.7 minutes |
+| `make coverage` (24 runs) | 1.3 minutes | 6.4 minutes |
+| `make formal`, in the background | 18.0 minutes | 24.6 minutes |
+| `make mutants` (69 rows) | 5.1 minutes | 20.5 minutes |
 
-Release 1.2 before these CI changes took 29.1 minutes of wall time and 144
-minutes of CPU time on a clean clone. The coverage build fell from 823 s to
-342 s of CPU time in runs by target on the shared machine, the coverage runs
-from 773 s to 302 s, and the phase check of `hh_rope_chk` from 21.1 s to
-12.0 s on `perf_rope_stream`, while the review of release 1.2 added six test runs, and the FP4 work 32 test runs, three
-coverage runs, twelve mutant rows and one proof, and the tree-phase proof
-about 10 minutes of CPU time. A machine with two cores should take about 60
-minutes, half the CPU time, inside CI's limit of 120 minutes but above the
-half hour that CI aims at, and that was not measured.
+On all eight cores the tree of release 1.2 with the FP4 work took 18.5
+minutes and 117 minutes of CPU time. Release 1.3 adds the scale-ring proof,
+deeper base cases and the planner's scale-run property (about 7 minutes of
+CPU time in `make formal`), one test and larger FP4 parse and partition
+cases.
+
+Pinned to the other two cores, the second run passed in 74.2 minutes of wall
+time and 145 minutes of CPU time, inside CI's limit of 120 minutes but far
+above the half hour that CI aims at. There `make test` alone took 51.6
+minutes and `make formal` 31.7 minutes beside it. The six-core run and then a
+run of every seed of the test list used the other cores meanwhile, so the
+figure is that of a busy machine.
