@@ -21,7 +21,7 @@ module hh_kvf_scale_chk #(
   // and each ring hands slots back one at a time as the prefetch reads them.
   wire reserve = hh_kvf.sreq_push;
   wire [RING_W-1:0] reserve_slot = hh_kvf.sreq_in[TAG_W+SRUN_N_W+:RING_W];
-  wire [5:0] reserve_beats = 6'(hh_kvf.sreq_in[TAG_W+:5]) + 6'd1;
+  wire [5:0] reserve_beats = 6'(hh_kvf.sreq_in[TAG_W+:SRUN_N_W]) + 6'd1;
   wire [1:0] free_ring = {hh_kvf.sring_free_v, hh_kvf.sring_free_k};
 
   logic [RING_W-1:0] alloc_q;
@@ -92,7 +92,7 @@ module hh_kvf_scale_chk #(
   wire pop = hh_kvf.u_scale.sreq_pop;
   wire [ADDR_W-1:0] pop_offset = hh_kvf.sreq[TAG_W+SRUN_N_W+RING_W+:ADDR_W];
   wire [RING_W-1:0] pop_slot = hh_kvf.sreq[TAG_W+SRUN_N_W+:RING_W];
-  wire [5:0] pop_beats = 6'(hh_kvf.sreq[TAG_W+:5]) + 6'd1;
+  wire [5:0] pop_beats = 6'(hh_kvf.sreq[TAG_W+:SRUN_N_W]) + 6'd1;
   wire ar_done = hh_kvf.kvf_m_arvalid && hh_kvf.mp_kvf_arready;
   wire skip = hh_kvf.u_scale.skip_beat;
   wire [5:0] ar_beats = 6'(hh_kvf.kvf_m_arlen) + 6'd1;

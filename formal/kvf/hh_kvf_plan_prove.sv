@@ -111,8 +111,8 @@ module hh_kvf_plan_prove (
       || (seq_kvf_rec[R_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
   wire item_ring_scales = (item[I_MODE_LSB+:DTYPE_W] == DTYPE_FP4)
       || (item[I_MODE_LSB+DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
-  wire start_item = item_push && (item[1:0] == KIND_START);
-  wire data_item = item_push && (item[1:0] == KIND_DATA);
+  wire start_item = item_push && (item[KIND_W-1:0] == KIND_START);
+  wire data_item = item_push && (item[KIND_W-1:0] == KIND_DATA);
   reg [2:0] starts_q;  // START pages popped whose items have not left
   reg follow_q;
   reg follow_ring_q;
