@@ -25,6 +25,7 @@ localparam MASK_REC_LOG2 = 9;  // 512-byte tree-mask records
 localparam MASK_WORD_W = 64;  // one node's bitmap
 localparam ROPE_FBEAT_W = 5;  // frequency beat within a record, R / 8 at most 32
 localparam ROPE_MBEAT_W = 4;  // bitmap beat within a tree-mask record, at most 16
+localparam LOGIT_BEAT_W = 7;  // beat within a logit record, 0 to 64
 
 // PORTS
 localparam KV_DATA_W = 1024;
@@ -130,6 +131,7 @@ localparam [CODE_W-1:0] ERR_OUT_WRITE = 8'h09;
 localparam [CODE_W-1:0] ERR_WATCHDOG = 8'h0A;
 localparam [CODE_W-1:0] ERR_MASK_READ = 8'h0B;  // tree-mask record
 localparam [CODE_W-1:0] ERR_ROPE_READ = 8'h0C;  // frequency record
+localparam [CODE_W-1:0] ERR_LOGIT_READ = 8'h0D;  // logit record
 
 // MALFORMED-DESCRIPTOR CHECKS
 localparam [SUBCODE_W-1:0] MAL_NONE = 8'd0;
@@ -159,6 +161,8 @@ localparam [SUBCODE_W-1:0] MAL_ROPE_MODE = 8'd23;
 localparam [SUBCODE_W-1:0] MAL_ROPE_DIM = 8'd24;
 localparam [SUBCODE_W-1:0] MAL_ROPE_JOB = 8'd25;
 localparam [SUBCODE_W-1:0] MAL_ROPE_RANGE = 8'd26;
+localparam [SUBCODE_W-1:0] MAL_LOGIT_JOB = 8'd27;
+localparam [SUBCODE_W-1:0] MAL_LOGIT_RANGE = 8'd28;
 
 // STREAM ITEM KINDS
 localparam KIND_W = 2;

@@ -35,8 +35,10 @@ localparam D_QPOS_LSB = 64;  // word 2 [23:0], prefill only
 localparam D_ROPE_INDEX_LSB = 88;  // word 2 [31:24], frequency record
 localparam D_ROPE_INDEX_W = 8;
 localparam D_WINDOW_LSB = 96;  // word 3 [23:0], 0 means none
-localparam D_RSVD3_LSB = 120;
+localparam D_RSVD3_LSB = 120;  // word 3 [31:24], reserved before the logit fields
 localparam D_RSVD3_W = 8;
+localparam D_LOGIT_INDEX_LSB = 120;  // word 3 [31:24], logit record
+localparam D_LOGIT_INDEX_W = 8;
 localparam D_PART_PAGES_LSB = 128;  // word 4 [15:0]
 localparam D_PART_COUNT_LSB = 144;  // word 4 [31:16]
 localparam D_PART_FIRST_LSB = 160;  // word 5 [15:0]
@@ -44,8 +46,10 @@ localparam D_USER_TAG_LSB = 176;  // word 5 [31:16]
 localparam D_USER_TAG_W = 16;
 localparam D_SMSCALE_LSB = 192;  // word 6, FP32
 localparam D_KVFIRST_LSB = 224;  // word 7 [5:0]
-localparam D_RSVD7_LSB = 230;  // word 7 [7:6]
+localparam D_RSVD7_LSB = 230;  // word 7 [7:6], reserved before the logit fields
 localparam D_RSVD7_W = 2;
+localparam D_SOFTCAP_BIT = 230;  // word 7 [6], logit soft cap
+localparam D_ALIBI_BIT = 231;  // word 7 [7], ALiBi bias
 localparam D_TSIZE_LSB = 232;  // word 7 [14:8], tree size N, 0 is none
 localparam D_TSIZE_W = 7;
 localparam D_RSVD7B_BIT = 239;  // word 7 [15]
@@ -59,6 +63,12 @@ localparam D_ADDR_FIELD_W = 64;
 
 // FREQUENCY RECORDS
 localparam ROPE_REC_LOG2 = 10;  // 1 KB records at ROPE_BASE
+
+// LOGIT RECORDS
+// CAP in bytes 0 to 3, the slope of query head q in bytes 32 + 4q.
+localparam LOGIT_REC_LOG2 = 12;  // 4 KB records at LOGIT_BASE
+localparam LOGIT_CAP_BEAT = 0;
+localparam LOGIT_SLOPE_BEAT = 1;  // beat of query heads 0 to 7
 
 // ALIGNMENT IN ADDRESS BITS
 localparam ALIGN_BT = 5;  // 32 bytes

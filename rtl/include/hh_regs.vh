@@ -45,6 +45,8 @@ localparam [11:0] REG_JOBS_DONE = 12'h0C0;
 localparam [11:0] REG_JOBS_FAILED = 12'h0C4;
 localparam [11:0] REG_ROPE_BASE_LO = 12'h0C8;
 localparam [11:0] REG_ROPE_BASE_HI = 12'h0CC;
+localparam [11:0] REG_LOGIT_BASE_LO = 12'h0D0;
+localparam [11:0] REG_LOGIT_BASE_HI = 12'h0D4;
 
 localparam [31:0] HH_ID_VALUE = 32'h4848_4154;  // "HHAT"
 localparam [31:0] HH_VERSION_VALUE = 32'h0001_0003;

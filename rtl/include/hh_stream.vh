@@ -12,6 +12,8 @@
 // J_TSIZE is 0 outside tree jobs. J_RADDR is the frequency record, ROPE_BASE +
 // 1024 x ROPE_INDEX, and J_RMODE, J_RDIM and J_RADDR are 0 outside RoPE jobs.
 // J_BFMT is the block format of an FP4 job and 0 for every other cache type.
+// J_SOFTCAP and J_ALIBI are 0 outside logit jobs, and J_LADDR is the logit record,
+// LOGIT_BASE + 4096 x LOGIT_INDEX, of a logit job and 0 otherwise.
 localparam J_TAG_LSB = 0;
 localparam J_REJECT_BIT = J_TAG_LSB + TAG_W;
 localparam J_TYPE_LSB = J_REJECT_BIT + 1;
@@ -41,7 +43,10 @@ localparam J_RMODE_LSB = J_MADDR_LSB + ADDR_W;
 localparam J_RDIM_LSB = J_RMODE_LSB + RMODE_W;
 localparam J_RADDR_LSB = J_RDIM_LSB + RDIM_W;
 localparam J_BFMT_LSB = J_RADDR_LSB + ADDR_W;
-localparam JOB_W = J_BFMT_LSB + BFMT_W;
+localparam J_SOFTCAP_BIT = J_BFMT_LSB + BFMT_W;
+localparam J_ALIBI_BIT = J_SOFTCAP_BIT + 1;
+localparam J_LADDR_LSB = J_ALIBI_BIT + 1;
+localparam JOB_W = J_LADDR_LSB + ADDR_W;
 
 // WALK REQUEST (hh_seq to hh_bt)
 // W_EMPTY asks for START and END with no page between them. KIND_JOB_END waits
@@ -122,7 +127,14 @@ localparam R_RADDR_LSB = R_RDIM_LSB + RDIM_W;
 // reaches hh_deq with element i's code in bits [16i+3:16i] of the chunk, and byte b
 // of its block-scale word scales elements b x 32 (MX) or b x 16 (NV) onward.
 localparam R_BFMT_LSB = R_RADDR_LSB + ADDR_W;
-localparam REC_W = R_BFMT_LSB + BFMT_W;
+// Logit pass: R_SOFTCAP and R_ALIBI are 0 outside logit jobs, R_LADDR is the logit
+// record, and R_QPOS is J_QPOS of the job. The query position of row r is
+// R_QPOS + R_TOKEN[r], or PREFIX + c - 1 for a tree row whose node has depth c.
+localparam R_SOFTCAP_BIT = R_BFMT_LSB + BFMT_W;
+localparam R_ALIBI_BIT = R_SOFTCAP_BIT + 1;
+localparam R_LADDR_LSB = R_ALIBI_BIT + 1;
+localparam R_QPOS_LSB = R_LADDR_LSB + ADDR_W;
+localparam REC_W = R_QPOS_LSB + POS_W;
 
 // PARTIAL-STATE RECORD
 localparam PSH_S_LSB = 0;
