@@ -287,6 +287,94 @@ Constants
   micro-rotations, the word widths and the output range. The model reads
   the committed constants back through the same script (``committed_table``).
 
+Soft cap and ALiBi
+------------------
+
+A logit job (SOFTCAP or ALIBI set) turns the score u of each row and key, the
+s of "Score scale", into the score s' that the weight units take in its place:
+
+========= ============================== ==================
+bit       set                            clear
+========= ============================== ==================
+SOFTCAP   c = R32(CAP · T(u))            c = u
+ALIBI     b = R32(m_r · Δp),             s' = c
+          s' = R32(c + b)
+========= ============================== ==================
+
+CAP is the job's cap and m_r the slope of row r's query head, both FP32
+values from the job's logit record. Δp = p_k − p_q is the distance from row
+r's query to the key, with the positions that the interface specification
+gives (Soft cap and ALiBi). It is an exact integer with abs(Δp) < 2^24, so
+it is an FP32 value exactly. The FP32 operand rules apply to CAP, m_r and u. A
+subnormal CAP therefore gives c = +0, a subnormal slope gives b = +0, and a
+non-finite CAP, slope or u gives 0x7FC00000, which only occurs on flagged
+rows or keys (see "Non-finite values"). Every finite CAP is used as given,
+zero and negative included. Like a score, s' of finite inputs saturates at
+±FP32_MAX and is never infinite.
+
+Tanh
+  T is odd, never decreasing, within [−1, 1], and within 2^−18 of tanh(u)
+  relative to abs(tanh(u)) for every finite FP32 u, a subnormal u read as
+  zero. With E the biased exponent of u:
+
+  ============== ================================================
+  u              T(u)
+  ============== ================================================
+  E = 0          +0 (zero or subnormal u)
+  1 ≤ E ≤ 113    u (abs(u) < 2^−13)
+  114 ≤ E ≤ 129  the segment value below, with the sign of u
+  130 ≤ E ≤ 254  1.0 with the sign of u (abs(u) ≥ 8)
+  E = 255        0x7FC00000
+  ============== ================================================
+
+  Below 2^−13, u differs from tanh(u) by less than 2^−27.6 of it, and
+  1 − tanh(8) is 2^−22.1.
+
+Segments
+  From 2^−13 to 8, abs(u) lies in the binade e = E − 127 (−13 to 2). Each
+  binade below 1 has 16 segments and each binade from 1 to 8 has 32, 304 in
+  all. With f the 23-bit fraction of u, the segment k, the offset x and the
+  scale p are:
+
+  ============ ========================== ========= =====
+  binade       k                          x         p
+  ============ ========================== ========= =====
+  −13 to −1    16 (e + 13) + f[22:19]     f[18:0]   e
+  0 to 2       208 + 32 e + f[22:18]      f[17:0]   0
+  ============ ========================== ========= =====
+
+  With A0, A1 and A2 from entry k of the table, the magnitude of T is
+
+  - q = (x · x) >> 20
+  - Y = A0 + ((A1 · x + 4 · A2 · q) >> 18)
+  - abs(T) = R32(Y · 2^(p − 26))
+
+  A0 is a 27-bit and A1 a 22-bit unsigned integer, and A2 a 16-bit
+  two's-complement integer. A1 · x + 4 · A2 · q is formed exactly, lies from
+  0 to 2^40 − 1 for every entry and x, and the shift truncates it. Y lies
+  from 51,109,721 to 134,217,717 (above 2^25.6 and below 2^27), so
+  Y · 2^(p − 26) is a normal value that R32 only rounds to 24 bits. Y · 2^−26
+  stands for tanh(abs(u)) · 2^−e below 1, which lies from 0.92 to 2, and for
+  tanh(abs(u)) from 1 on.
+
+Order
+  From one x to the next, q grows by 0 or 1, because 2x + 1 < 2^20. Every
+  entry has A1 + 4 · A2 ≥ 0, so Y never decreases within a segment. Each
+  segment starts at or above the value at which the one before it ends, and
+  segment 0 at or above 2^−13 − 2^−37, the largest u below 2^−13. R32 keeps
+  the order, so T never decreases.
+
+Table
+  ``scripts/gen_tanh_table.py`` fits each segment with the quadratic through
+  tanh at both of its ends that has the least relative error between them,
+  and searches A0 and A1 near their rounded values, with A0 no lower than
+  the end of the segment before. It writes the table into
+  ``hh_logit_tanh_rom`` and checks T at every FP32 u from 2^−13 to 8 (2^27
+  values) and at the boundaries: T never decreases, is odd, stays within
+  [−1, 1], and its worst relative error is 5.1e−7 (2^−20.9, near
+  u = 2.0137). The model reads the committed table back through the same
+  script (``committed_table``).
+
 Weights
 -------
 
@@ -529,13 +617,16 @@ likewise, when one of these holds for any block of the key:
   ±{2, 3, 4, 6}; NV never reaches it)
 
 A folded element just below 2^128, such as 3 · 2^126 at MX code 253, is finite
-and takes part as any other element. A row is poisoned when its attend bit is
-set on a key that is flagged, or on any key while the row itself is flagged.
-The V side is checked by ``hh_out``: a row whose attend bit is set on a key
-whose V element or V scale is non-finite is poisoned too. A masked key never
-poisons a row, and HOLD keeps a non-finite V of a masked key away from the
-row. Once a row is poisoned, its values are no longer defined beyond the
-poison flag, and its output is the canonical NaN row.
+and takes part as any other element. In a logit pass ``hh_logit`` also flags
+every row when CAP is non-finite (SOFTCAP) and a row when its own slope is
+non-finite (ALIBI). The cap and the bias raise no flag of their own, and a
+non-finite score u reaches them only on a row or key that is already flagged. A
+row is poisoned when its attend bit is set on a key that is flagged, or on any
+key while the row itself is flagged. The V side is checked by ``hh_out``: a row
+whose attend bit is set on a key whose V element or V scale is non-finite is
+poisoned too. A masked key never poisons a row, and HOLD keeps a non-finite V
+of a masked key away from the row. Once a row is poisoned, its values are no
+longer defined beyond the poison flag, and its output is the canonical NaN row.
 
 Accuracy
 --------
@@ -574,6 +665,22 @@ the tables are those that ``scripts/gen_pwl_tables.py`` prints.
   in one 4K FP8 run at spread 40, so the margin there is small. These were
   one-off runs outside the make targets, with a float64 rotation of the
   pairs that the steps above produced.
+- Soft cap. The references take CAP · tanh(u) in float64. Every error δu
+  that u carries from the lines above reaches c multiplied by
+  CAP · sech²(u), which is at most CAP, and T adds at most 2^−18 of abs(c)
+  (2^−20.9 measured, see "Table" above), so the line is
+  CAP · sech²(u) · δu + 2^−18 · abs(c). R32 of c adds at most 2^−24 of
+  abs(c), and the rounding of u reaches c as at most 0.45 · CAP · 2^−24,
+  because abs(u) · sech²(u) ≤ 0.45. The cap multiplies the window and
+  rotation lines by up to CAP, so in a SOFTCAP job the domain's conditions
+  on sc apply to sc · CAP, the softmax scale before the fold (SC-1).
+- Bias. The references add m · (p_k − p_q) in float64. Δp is exact, and
+  b = R32(m · Δp) and s' = R32(c + b) each add at most half an ulp of their
+  results, so the line is 2^−24 · (abs(b) + abs(s')), at most 2^−12 of a
+  score unit while abs(b) + abs(s') ≤ 2^12. A key whose s' lies more than
+  20 below the largest s' of its row weighs less than e^−20 against that key
+  (see "Drop"), so the bound is needed only for the keys above it, where
+  abs(b) ≤ abs(s') + abs(c).
 - Score difference. R32 of D and X(D) add at most 2^−18 to x while
   abs(D) < 128. Sterbenz's lemma makes D exact for nearby scores, which is the
   common case in a long flat context.
@@ -635,6 +742,11 @@ random data lands well below 2^−12, inside the following domain:
 - in a RoPE job, abs(q_j) times the larger abs element of k_j's pair times sc
   at most 2^4 for every rotated element j, so that the rotation moves a
   product by less than 2^−9.1 of a score unit (see "Rotation" above)
+- in a SOFTCAP job, a positive CAP, and the conditions on sc above applied
+  to sc · CAP (see "Soft cap" above)
+- in a logit job, the bound on abs(s) applied to c and s', and
+  abs(b) + abs(s') ≤ 2^12 for every key whose s' lies within 20 of the
+  largest s' of its row (see "Bias" above)
 - V scales of at least 2^−97 (see "Output update" above)
 - for every cache type, the sum of abs(q_j k_j) over each chunk below 2^127,
   with k_j the key element as the products take it (an FP4 element with its
