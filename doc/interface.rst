@@ -57,10 +57,11 @@ K, V   0 to 31, each ID on one burst at a     32 bursts per port
        interleave
 M      0 descriptors and completions,         any number per ID, in order per
        1 block tables, 2 queries, scale       ID as AXI requires
-       tables, tree-mask records and
-       frequency records, 3 partial states
-       and outputs, 4 per-token and
-       block scales
+       tables, tree-mask records,
+       frequency records and logit
+       records, 3 partial states and
+       outputs, 4 per-token and block
+       scales
 ====== ====================================== =================================
 
 The engine keeps RREADY high on the K and V ports except while its reorder
@@ -149,6 +150,8 @@ offset name               access reset        description
 0x0C4  JOBS_FAILED        RO     0            entries written with the error bit
 0x0C8  ROPE_BASE_LO       RW     0            frequency table base [31:0], idle only
 0x0CC  ROPE_BASE_HI       RW     0            frequency table base [47:32], idle only
+0x0D0  LOGIT_BASE_LO      RW     0            logit table base [31:0], idle only
+0x0D4  LOGIT_BASE_HI      RW     0            logit table base [47:32], idle only
 ====== ================== ====== ============ ====================================
 
 Bits that a register does not define read as zero and ignore writes. They
@@ -157,10 +160,10 @@ of DRING_SIZE and CRING_SIZE, the bits of CTRL, STATUS, IRQ_STATUS and
 IRQ_ENABLE outside their named fields, and the low bits of a base or stride
 register below its alignment. A write of 16 to a size register thus sets the
 size to 0. The base registers must be aligned (descriptor ring 64 bytes,
-completion ring 32 bytes, pools, scale arrays, the tree-mask table and the
-frequency table 4 KB), PAGE_STRIDE is a multiple of 4 KB and SCALE_STRIDE a
-multiple of 256. The engine holds these rules itself by reading the low bits as
-zero.
+completion ring 32 bytes, pools, scale arrays, the tree-mask table, the
+frequency table and the logit table 4 KB), PAGE_STRIDE is a multiple of 4 KB
+and SCALE_STRIDE a multiple of 256. The engine holds these rules itself by
+reading the low bits as zero.
 
 STATUS:
 
@@ -271,14 +274,15 @@ word   bits    field        meaning
 2      23:0    QPOS         position of the first query token (prefill)
 2      31:24   ROPE_INDEX   frequency record of a RoPE job
 3      23:0    WINDOW       sliding window in tokens, 0 is none
-3      31:24   reserved     zero
+3      31:24   LOGIT_INDEX  logit record of a logit job
 4      15:0    PART_PAGES   partition size in block-table entries
 4      31:16   PART_COUNT   partitions of this job
 5      15:0    PART_FIRST   first partition of this job
 5      31:16   USER_TAG     copied to the completion entry
 6      31:0    SM_SCALE     softmax scale, FP32
 7      5:0     KV_FIRST     absolute index of the job's first KV head
-7      7:6     reserved     zero
+7      6       SOFTCAP      cap the scores (see Soft cap and ALiBi)
+7      7       ALIBI        add the position bias (see Soft cap and ALiBi)
 7      14:8    TREE_SIZE    N, draft tokens of a tree job, 0 is none
 7      15      reserved     zero
 7      31:16   TREE_INDEX   tree-mask record of a tree job
@@ -298,10 +302,11 @@ decode      all but QPOS, TREE_INDEX and the partition fields, T = 1
 prefill     all but the partition fields
 partition   all but QPOS and TREE_INDEX, T = 1, or all fields for a tree job
 merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
-            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE, ROPE_MODE. DTYPE,
-            BLOCK_FMT, SCALE_MODE, PAGE_SIZE, LENGTH, QPOS, WINDOW, PART_PAGES,
-            SM_SCALE, KV_FIRST, TREE_INDEX, ROPE_DIM, ROPE_INDEX, Q_ADDR and
-            BT_ADDR are ignored and not checked.
+            OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE, ROPE_MODE,
+            SOFTCAP, ALIBI. DTYPE, BLOCK_FMT, SCALE_MODE, PAGE_SIZE, LENGTH,
+            QPOS, WINDOW, PART_PAGES, SM_SCALE, KV_FIRST, TREE_INDEX, ROPE_DIM,
+            ROPE_INDEX, LOGIT_INDEX, Q_ADDR and BT_ADDR are ignored and not
+            checked.
 =========== ====================================================================
 
 A tree job is a prefill or partition job with TREE_SIZE not 0. TREE_INDEX is
@@ -311,6 +316,11 @@ A RoPE job is a decode, prefill or partition job with ROPE_MODE 1 or 2, tree
 jobs included. ROPE_DIM and ROPE_INDEX are used only by a RoPE job and are
 otherwise ignored and not checked. A merge job reads no key, so its ROPE_MODE
 must be 0.
+
+A logit job is a decode, prefill or partition job with SOFTCAP or ALIBI set,
+tree, RoPE and FP4 jobs included. LOGIT_INDEX is used only by a logit job and
+is otherwise ignored and not checked. A merge job reads no key, so its SOFTCAP
+and ALIBI must be 0.
 
 An FP4 job is a decode, prefill or partition job with DTYPE 3. BLOCK_FMT is
 used only by an FP4 job and is otherwise ignored and not checked.
@@ -377,6 +387,9 @@ sub  name                the descriptor is rejected when
 26   ROPE_RANGE          a RoPE job's frequency record ends at or above 2^48,
                          that is ROPE_BASE + 1024 x (ROPE_INDEX + 1) is above
                          2^48
+27   LOGIT_JOB           SOFTCAP or ALIBI is set on a merge job
+28   LOGIT_RANGE         a logit job's record ends at or above 2^48, that is
+                         LOGIT_BASE + 4096 x (LOGIT_INDEX + 1) is above 2^48
 ==== =================== ========================================================
 
 Element bytes are 2 for BF16, 1 for FP8 and INT8, and 1 / 2 for FP4. B is the
@@ -389,6 +402,10 @@ bytes.
 Checks 24 and 26 apply only to RoPE jobs. A merge job with ROPE_MODE 1 or 2
 therefore fails check 25 whatever its ROPE_DIM and ROPE_INDEX hold. The sum of
 check 26 is below 2^48 + 2^18 and is compared without a wrap.
+
+Check 28 applies only to logit jobs. A merge job with SOFTCAP or ALIBI
+therefore fails check 27 whatever its LOGIT_INDEX holds. The sum of check 28
+is below 2^48 + 2^20 and is compared without a wrap.
 
 Check 13 takes these regions, each from its base address, with P =
 (PART_FIRST + PART_COUNT) x KV_HEADS x 8 partial-state records:
@@ -443,6 +460,7 @@ code name             cause
 0x0A WATCHDOG         the job ran past WDOG_LIMIT
 0x0B MASK_READ        a tree-mask record read was answered with an error
 0x0C ROPE_READ        a frequency-record read was answered with an error
+0x0D LOGIT_READ       a logit-record read was answered with an error
 ==== ================ ==============================================================
 
 A job keeps the first code it gets. When faults of one job are detected in the
@@ -525,6 +543,15 @@ Frequency records
   an unsigned count of 2^-48 turns, and bits 63:48 are ignored. A job with
   rotated width R uses words 0 to R / 2 - 1, all 128 of them only at d = 256
   and R = d.
+
+Logit records
+  The logit table at LOGIT_BASE holds records of 4,096 bytes, and record i is
+  at LOGIT_BASE + 4096 i. A logit job uses record LOGIT_INDEX. Bytes 0 to 3
+  hold CAP, an FP32 value, and bytes 4 to 31 are ignored. The slope of query
+  head q is the FP32 value at byte 32 + 4 q, where q = (KV_FIRST + k) x G + g
+  for member g of KV head index k. The query heads of one KV head are thus
+  consecutive, and q is below 512, so a record uses at most its first 2,080
+  bytes. Every value is little-endian.
 
 Rows, positions and masks
 -------------------------
@@ -677,6 +704,50 @@ because it takes the positions of its tree keys from them. A pass with no key
 reads neither burst. The order of these bursts against the pass's other M
 reads is given under Requests that meet.
 
+Soft cap and ALiBi
+------------------
+
+A logit job changes the score of every row and key before the weights are
+taken. With SOFTCAP set the score u becomes CAP x T(u), where T is the
+engine's tanh and CAP is read from the job's logit record. With ALIBI set
+the bias m_r x (p_k - p_q) is added to the score, capped or not, where m_r is
+the slope of row r's query head. The cap comes first when both bits are set.
+The arithmetic specification defines T, the products and the sum bit for bit.
+Every finite CAP is used as given, zero, negative and subnormal included.
+
+The engine has no divider, so software folds the cap into the scale. SM_SCALE
+of a SOFTCAP job holds the softmax scale divided by CAP.
+
+Row r of the row group of KV head index k takes the slope of query head
+q = (KV_FIRST + k) x G + r mod G. The bias takes its positions from Key
+rotation, in RoPE jobs and others alike. p_k is the position at which key j
+is rotated, and p_q is the position at which the host rotates the query of
+row r's token. The distance p_k - p_q is exact, and its magnitude is below
+2^24. Every partition of a row uses the same p_q, so a merge job combines the
+partial states of logit partitions as it combines any others. A chain tree
+places its keys and queries exactly as the prefill job with the same QPOS, so
+a chain tree with SOFTCAP or ALIBI is bit-identical to the prefill job with
+the same bits when both passes begin at the same key (see Rows, positions and
+masks).
+
+A non-finite CAP flags the query of every row of a SOFTCAP pass, and a
+non-finite slope flags the query of its own row in an ALIBI pass. Such a row
+is poisoned as any row whose query is flagged (see Results). The cap and the
+bias raise no flag of their own. The CAP of a job without SOFTCAP and the
+slopes of a job without ALIBI are not read and never flag.
+
+Every pass of a logit job with at least one key reads its record beats with
+its queries, on ID 2. With SOFTCAP it reads beat 0, bytes LOGIT_BASE + 4096 x
+LOGIT_INDEX to that address + 31, as a burst of one beat. With ALIBI it reads
+the beats that hold the G slopes of its row group, beats 1 + floor(q0 / 8) to
+1 + floor((q0 + G - 1) / 8) of the record with q0 = (KV_FIRST + k) x G, as
+one burst of one or two beats. A pass with both bits reads both bursts. No
+burst crosses a 4 KB boundary, because the record is 4 KB aligned. The pass
+takes its first key only once these beats have been answered, as for its
+queries. A pass with no key reads no record beat. A record read answered
+SLVERR or DECERR ends the job with LOGIT_READ. The order of these bursts
+against the pass's other M reads is given under Requests that meet.
+
 Results
 -------
 
@@ -692,7 +763,8 @@ but an FP4 key is flagged when one of its K or V block scales is non-finite
 block scale applied, has a magnitude of 2^128 or more (only MX codes 253 and
 254 reach it). The arithmetic specification gives the exact rule. A row's
 query is flagged when one of its elements is non-finite, and every row's query
-is flagged when SM_SCALE is non-finite. A row is poisoned when it attends a
+is flagged when SM_SCALE is non-finite. A logit job adds the flags of its CAP
+and slopes (see Soft cap and ALiBi). A row is poisoned when it attends a
 flagged key, or when its own query is flagged and it attends at least one key.
 A row of a tree job attends the keys of the rule above, so a flagged tree key
 poisons exactly the rows whose bitmaps name it.
@@ -798,10 +870,10 @@ writes an entry                  entry in progress is not affected
 two jobs write one address       order not specified, unless the later job is
                                  fenced
 a pass's query, scale-table,     the pass reads the values from before those
-bitmap or frequency read meets   writes, and the writes land over them
-an output or partial-state write
-of the same pass or a later pass
-of its job
+bitmap, frequency or logit       writes, and the writes land over them
+record read meets an output or
+partial-state write of the same
+pass or a later pass of its job
 one of those reads meets a write order not specified. Each beat read holds the
 of an earlier pass of the same   value from before the write or the written
 job                              value, and the later pass computes with the
@@ -819,10 +891,12 @@ flight
 merge job reads partial states   it is fenced, so every earlier job's writes
                                  are acknowledged before its first read
 query and scale-table reads,     issued in an order that is not specified
-bitmap burst and frequency burst
-of one pass
-two of those reads answered with the completion carries Q_READ, MASK_READ or
-an error                         ROPE_READ, whichever error is seen first
+bitmap burst, frequency burst
+and logit-record bursts of one
+pass
+two of those reads answered with the completion carries Q_READ, MASK_READ,
+an error                         ROPE_READ or LOGIT_READ, whichever error is
+                                 seen first
 K and V page reads and the       issued in an order that is not specified, and
 scale reads of one page          a scale beat may be read before or after the
                                  page's K and V beats
@@ -841,9 +915,9 @@ same scale beats                 pages
 software writes a scale array    the scales read, and so the job's outputs, are
 while a job that uses it is in   not specified
 flight
-software writes a tree-mask or   the words read, and so the job's outputs, are
-frequency record while a job     not specified. Every pass of the job reads the
-that uses it is in flight        record, so software writes it before the HEAD
+software writes a tree-mask,     the words read, and so the job's outputs, are
+frequency or logit record while  not specified. Every pass of the job reads the
+a job that uses it is in flight  record, so software writes it before the HEAD
                                  write that covers the job and keeps it until
                                  the job's completion entry.
 register write to an idle-only   ignored, SLVERR
@@ -855,12 +929,12 @@ reset
 ================================ =============================================
 
 The rows on reads that meet writes follow from the order of passes. A pass
-takes its first key only after its query, scale-table, bitmap and frequency
-reads have all been answered, passes run one at a time in ring order, and a
-pass issues its output or partial-state writes only once it has ended. The
-reads of a pass can be issued while an earlier pass, of its own job or of an
-earlier one, is still running or writing, so they can meet that pass's writes
-in either order. Every write is a whole 32-byte beat, and we assume that the
+takes its first key only after its query, scale-table, bitmap, frequency and
+logit-record reads have all been answered, passes run one at a time in ring
+order, and a pass issues its output or partial-state writes only once it has
+ended. The reads of a pass can be issued while an earlier pass, of its own job
+or of an earlier one, is still running or writing, so they can meet that
+pass's writes in either order. Every write is a whole 32-byte beat, and we assume that the
 memory reads and writes a beat whole, so a beat read never mixes the two
 values. The beats of one burst can differ, and so can the values that two
 passes read from one beat.

@@ -45,6 +45,8 @@
 #define HH_REG_JOBS_FAILED    0x0C4u
 #define HH_REG_ROPE_BASE_LO   0x0C8u
 #define HH_REG_ROPE_BASE_HI   0x0CCu
+#define HH_REG_LOGIT_BASE_LO  0x0D0u
+#define HH_REG_LOGIT_BASE_HI  0x0D4u
 
 /* RESET VALUES */
 #define HH_ID_RESET             0x48484154u
@@ -88,6 +90,8 @@
 #define HH_JOBS_FAILED_RESET    0x00000000u
 #define HH_ROPE_BASE_LO_RESET   0x00000000u
 #define HH_ROPE_BASE_HI_RESET   0x00000000u
+#define HH_LOGIT_BASE_LO_RESET  0x00000000u
+#define HH_LOGIT_BASE_HI_RESET  0x00000000u
 #define HH_QUIET_CYCLES         4096u /* STATUS.QUIET after reset */
 
 #define HH_ID_VALUE      0x48484154u /* "HHAT" */
@@ -131,6 +135,7 @@
 #define HH_SCALE_STRIDE_ALIGN 256u
 #define HH_MASK_ALIGN         4096u
 #define HH_ROPE_ALIGN         4096u
+#define HH_LOGIT_ALIGN        4096u
 
 /* DESCRIPTOR */
 #define HH_DESC_BYTES 64u
@@ -159,17 +164,18 @@
 #define HH_D0_RESERVED_MASK    0x80008000u
 
 /* words 1 to 3 */
-#define HH_D1_LENGTH_MASK      0x00FFFFFFu
-#define HH_D1_ROPE_MODE_SHIFT  24
-#define HH_D1_ROPE_MODE_MASK   (0x3u << HH_D1_ROPE_MODE_SHIFT)
-#define HH_D1_ROPE_DIM_SHIFT   26
-#define HH_D1_ROPE_DIM_MASK    (0x3u << HH_D1_ROPE_DIM_SHIFT)
-#define HH_D1_RESERVED_MASK    0xF0000000u
-#define HH_D2_QPOS_MASK        0x00FFFFFFu
-#define HH_D2_ROPE_INDEX_SHIFT 24
-#define HH_D2_ROPE_INDEX_MASK  (0xFFu << HH_D2_ROPE_INDEX_SHIFT)
-#define HH_D3_WINDOW_MASK      0x00FFFFFFu
-#define HH_D3_RESERVED_MASK    0xFF000000u
+#define HH_D1_LENGTH_MASK       0x00FFFFFFu
+#define HH_D1_ROPE_MODE_SHIFT   24
+#define HH_D1_ROPE_MODE_MASK    (0x3u << HH_D1_ROPE_MODE_SHIFT)
+#define HH_D1_ROPE_DIM_SHIFT    26
+#define HH_D1_ROPE_DIM_MASK     (0x3u << HH_D1_ROPE_DIM_SHIFT)
+#define HH_D1_RESERVED_MASK     0xF0000000u
+#define HH_D2_QPOS_MASK         0x00FFFFFFu
+#define HH_D2_ROPE_INDEX_SHIFT  24
+#define HH_D2_ROPE_INDEX_MASK   (0xFFu << HH_D2_ROPE_INDEX_SHIFT)
+#define HH_D3_WINDOW_MASK       0x00FFFFFFu
+#define HH_D3_LOGIT_INDEX_SHIFT 24
+#define HH_D3_LOGIT_INDEX_MASK  (0xFFu << HH_D3_LOGIT_INDEX_SHIFT)
 
 /* words 4 and 5 */
 #define HH_D4_PART_PAGES_SHIFT 0
@@ -183,11 +189,13 @@
 
 /* word 7 */
 #define HH_D7_KV_FIRST_MASK    0x0000003Fu
+#define HH_D7_SOFTCAP          (1u << 6)
+#define HH_D7_ALIBI            (1u << 7)
 #define HH_D7_TREE_SIZE_SHIFT  8
 #define HH_D7_TREE_SIZE_MASK   (0x7Fu << HH_D7_TREE_SIZE_SHIFT)
 #define HH_D7_TREE_INDEX_SHIFT 16
 #define HH_D7_TREE_INDEX_MASK  (0xFFFFu << HH_D7_TREE_INDEX_SHIFT)
-#define HH_D7_RESERVED_MASK    0x000080C0u
+#define HH_D7_RESERVED_MASK    0x00008000u
 
 /* Job types, element types, block formats, scale modes, head dimensions and page sizes. */
 #define HH_OP_DECODE    1u
@@ -234,11 +242,12 @@ struct hh_desc {
   uint32_t word0;
   uint32_t length;    /* LENGTH [23:0], ROPE_MODE [25:24], ROPE_DIM [27:26] */
   uint32_t qpos;      /* QPOS [23:0], ROPE_INDEX [31:24] */
-  uint32_t window;
+  uint32_t window;    /* WINDOW [23:0], LOGIT_INDEX [31:24] */
   uint32_t part;      /* PART_PAGES [15:0], PART_COUNT [31:16] */
   uint32_t part_tag;  /* PART_FIRST [15:0], USER_TAG [31:16] */
   uint32_t sm_scale;  /* FP32 bit pattern */
-  uint32_t kv_first;  /* KV_FIRST [5:0], TREE_SIZE [14:8], TREE_INDEX [31:16] */
+  uint32_t kv_first;  /* KV_FIRST [5:0], SOFTCAP [6], ALIBI [7], TREE_SIZE [14:8],
+                         TREE_INDEX [31:16] */
   uint64_t bt_addr;
   uint64_t q_addr;
   uint64_t out_addr;
@@ -277,6 +286,7 @@ struct hh_cmpl {
 #define HH_ERR_WATCHDOG       0x0Au
 #define HH_ERR_MASK_READ      0x0Bu
 #define HH_ERR_ROPE_READ      0x0Cu
+#define HH_ERR_LOGIT_READ     0x0Du
 
 /* Parse checks, in the order they are applied. */
 #define HH_MAL_NONE          0u
@@ -306,6 +316,8 @@ struct hh_cmpl {
 #define HH_MAL_ROPE_DIM      24u
 #define HH_MAL_ROPE_JOB      25u
 #define HH_MAL_ROPE_RANGE    26u
+#define HH_MAL_LOGIT_JOB     27u
+#define HH_MAL_LOGIT_RANGE   28u
 
 /* PARTIAL-STATE RECORD */
 #define HH_PSTATE_HEADER_BYTES 32u
@@ -324,5 +336,13 @@ struct hh_cmpl {
 #define HH_ROPE_WORD_BYTES 8u /* one pair's phase step */
 #define HH_ROPE_STEP_MASK  0x0000FFFFFFFFFFFFull /* F_i in 2^-48 turns */
 #define HH_ROPE_REC_ADDR(base, index) ((uint64_t)(base) + HH_ROPE_REC_BYTES * (uint64_t)(index))
+
+/* LOGIT RECORD */
+#define HH_LOGIT_REC_BYTES   4096u
+#define HH_LOGIT_CAP_BYTE    0u   /* CAP, FP32 */
+#define HH_LOGIT_SLOPE_BYTE  32u  /* slope of query head 0, FP32 */
+#define HH_LOGIT_SLOPE_BYTES 4u   /* from one query head to the next */
+#define HH_LOGIT_HEADS       512u /* query heads of a record */
+#define HH_LOGIT_REC_ADDR(base, index) ((uint64_t)(base) + HH_LOGIT_REC_BYTES * (uint64_t)(index))
 
 #endif

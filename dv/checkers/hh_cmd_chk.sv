@@ -44,6 +44,7 @@ module hh_cmd_chk #(
     input logic [1:0] kvf_fault_tag,
     input logic deq_fault_valid,
     input logic [1:0] deq_fault_tag,
+    input logic [7:0] deq_fault_code,
     input logic mrg_fault_valid,
     input logic [1:0] mrg_fault_tag,
     input logic mrg_done_valid,
@@ -75,6 +76,7 @@ module hh_cmd_chk #(
     input logic regs_enable,
     input logic [47:0] regs_mask_base,
     input logic [47:0] regs_rope_base,
+    input logic [47:0] regs_logit_base,
     input logic [31:0] regs_page_stride,
     input logic [31:0] regs_scale_stride,
     input logic dispatch,
@@ -167,6 +169,12 @@ module hh_cmd_chk #(
   assert property (kvf_fault_valid |-> jobs_busy[kvf_fault_tag]);
   a_fault_deq_busy :
   assert property (deq_fault_valid |-> jobs_busy[deq_fault_tag]);
+  // hh_deq reports only errors of its M reads: queries, bitmaps, frequency and logit records.
+  a_fault_deq_code :
+  assert property (deq_fault_valid |-> deq_fault_code inside {ERR_Q_READ, ERR_MASK_READ,
+                   ERR_ROPE_READ, ERR_LOGIT_READ});
+  c_fault_deq_logit :
+  cover property (deq_fault_valid && (deq_fault_code == ERR_LOGIT_READ));
   a_fault_mrg_busy :
   assert property (mrg_fault_valid |-> jobs_busy[mrg_fault_tag]);
   a_retire_oldest :
@@ -269,6 +277,13 @@ module hh_cmd_chk #(
   assert property (regs_rope_base != $past(regs_rope_base) |->
                    $past(sts_idle) && $past(!regs_enable));
 
+  // LOGIT TABLE BASE
+  a_logit_base_idle_only :
+  assert property (regs_logit_base != $past(regs_logit_base) |->
+                   $past(sts_idle) && $past(!regs_enable));
+  a_logit_base_aligned :
+  assert property (regs_logit_base[LOGIT_REC_LOG2-1:0] == '0);
+
   // PARSED JOBS
   localparam [RMODE_W-1:0] RMODE_RESERVED = 2'd3;
   localparam [RDIM_W-1:0] RDIM_RESERVED = 2'd3;
@@ -287,7 +302,7 @@ module hh_cmd_chk #(
   a_subcode_malformed :
   assert property (dispatch |-> (parse_subcode != MAL_NONE) == (parse_code == ERR_DESC_MALFORMED));
   a_subcode_known :
-  assert property (dispatch |-> parse_subcode <= MAL_ROPE_RANGE);
+  assert property (dispatch |-> parse_subcode <= MAL_LOGIT_RANGE);
   a_tree_job_type :
   assert property (dispatch && !parse_job[J_REJECT_BIT] && (job_tsize != '0) |->
                    ((job_type == JOB_PREFILL) || (job_type == JOB_PARTITION)) &&
@@ -329,6 +344,39 @@ module hh_cmd_chk #(
                   (job_tsize != '0));
   c_rope_rejected :
   cover property (dispatch && (parse_subcode >= MAL_ROPE_MODE));
+
+  // A logit job is a decode, prefill or partition job whose 4 KB record lies
+  // whole below 2^48. Every other job carries no logit field.
+  localparam [ADDR_W:0] LOGIT_REC_BYTES = 1 << LOGIT_REC_LOG2;
+
+  wire job_softcap = parse_job[J_SOFTCAP_BIT];
+  wire job_alibi = parse_job[J_ALIBI_BIT];
+  wire job_logit = job_softcap || job_alibi;
+  wire [ADDR_W-1:0] job_laddr = parse_job[J_LADDR_LSB+:ADDR_W];
+  wire [ADDR_W:0] job_lrec = {1'b0, job_laddr} - {1'b0, regs_logit_base};
+
+  a_logit_job_type :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && job_logit |->
+                   (job_type == JOB_DECODE) || (job_type == JOB_PREFILL) ||
+                   (job_type == JOB_PARTITION));
+  a_logit_job_record :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && job_logit |->
+                   !job_lrec[ADDR_W] && (job_lrec[LOGIT_REC_LOG2-1:0] == '0) &&
+                   (job_lrec[ADDR_W-1:LOGIT_REC_LOG2] < (1 << D_LOGIT_INDEX_W)) &&
+                   ({1'b0, job_laddr} + LOGIT_REC_BYTES <= {1'b1, {ADDR_W{1'b0}}}));
+  a_plain_job_logit :
+  assert property (dispatch && !parse_job[J_REJECT_BIT] && !job_logit |-> job_laddr == '0);
+  a_merge_job_logit :
+  assert property (dispatch && (job_type == JOB_MERGE) && !parse_job[J_REJECT_BIT] |->
+                   !job_logit);
+  c_logit_both_dispatch :
+  cover property (dispatch && !parse_job[J_REJECT_BIT] && job_softcap && job_alibi);
+  c_logit_tree_dispatch :
+  cover property (dispatch && !parse_job[J_REJECT_BIT] && job_alibi && (job_tsize != '0));
+  c_logit_job_rejected :
+  cover property (dispatch && (parse_subcode == MAL_LOGIT_JOB));
+  c_logit_range_rejected :
+  cover property (dispatch && (parse_subcode == MAL_LOGIT_RANGE));
 
   // CACHE TYPES AND STRIDES
   // An accepted job meets checks 14 and 15 as the interface specification
@@ -419,6 +467,7 @@ bind hh_cmd hh_cmd_chk #(
     .kvf_fault_tag  (kvf_fault_tag),
     .deq_fault_valid(deq_fault_valid),
     .deq_fault_tag  (deq_fault_tag),
+    .deq_fault_code (deq_fault_code),
     .mrg_fault_valid(mrg_fault_valid),
     .mrg_fault_tag  (mrg_fault_tag),
     .mrg_done_valid (mrg_done_valid),
@@ -449,6 +498,7 @@ bind hh_cmd hh_cmd_chk #(
     .regs_enable    (regs_enable),
     .regs_mask_base (regs_mask_base),
     .regs_rope_base (regs_rope_base),
+    .regs_logit_base(regs_logit_base),
     .regs_page_stride(cmd_page_stride),
     .regs_scale_stride(cmd_scale_stride),
     .dispatch       (u_jobs.dispatch),

@@ -34,6 +34,7 @@ module hh_seq_chk #(
 );
 
   `include "hh_defs.vh"
+  `include "hh_desc.vh"
   `include "hh_stream.vh"
 
   input logic clk;
@@ -368,6 +369,34 @@ module hh_seq_chk #(
       (job_rmode != 2'd3) && (job_q[J_RDIM_LSB+:RDIM_W] != 2'd3) &&
       (job_q[J_RADDR_LSB+:10] == '0));
 
+  // LOGIT FIELDS
+  // Every pass carries the job's logit bits, record and query position. The
+  // position is LENGTH - 1 for decode and plain partition passes and 0 for merges.
+  wire job_logit = job_q[J_SOFTCAP_BIT] || job_q[J_ALIBI_BIT];
+  wire [POS_W-1:0] job_last_pos = (job_len == '0) ? '0 : job_len - 1'b1;
+
+  a_logit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push |-> (seq_rec[R_SOFTCAP_BIT] == job_q[J_SOFTCAP_BIT]) &&
+      (seq_rec[R_ALIBI_BIT] == job_q[J_ALIBI_BIT]) &&
+      (seq_rec[R_LADDR_LSB+:ADDR_W] == job_q[J_LADDR_LSB+:ADDR_W]) &&
+      (seq_rec[R_QPOS_LSB+:POS_W] == job_qpos));
+
+  a_logit_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_logit |-> !job_is_merge &&
+      (job_q[J_LADDR_LSB+:LOGIT_REC_LOG2] == '0));
+
+  a_plain_logit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && !job_logit |-> seq_rec[R_LADDR_LSB+:ADDR_W] == '0);
+
+  a_pass_qpos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && !job_is_tree |->
+      seq_rec[R_QPOS_LSB+:POS_W] == (job_is_merge ? '0 :
+      (((job_type == JOB_DECODE) || job_is_part) ? job_last_pos : job_qpos)));
+
   // BLOCK FORMAT
   // Only an FP4 job carries a block format, and every pass of it takes the job's.
   wire [BFMT_W-1:0] job_bfmt = job_q[J_BFMT_LSB+:BFMT_W];
@@ -424,6 +453,14 @@ module hh_seq_chk #(
   c_fp4_nv_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
     seq_pass_push && job_fp4 && (job_bfmt == BFMT_NV) && !seq_rec[R_EMPTY_BIT]);
+
+  c_logit_tree_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_tree && job_q[J_ALIBI_BIT] && !seq_rec[R_EMPTY_BIT]);
+
+  c_logit_part_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_pass_push && job_is_part && job_logit && (seq_rec[R_PART_LSB+:PART_W] != job_part_first));
 
   c_merge_tokens :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -260,6 +260,27 @@ def spec_number(text, pattern, what):
     return [int(group.replace(",", "")) for group in match.groups()]
 
 
+def spec_alignments():
+    """Alignment in bytes of every base that the register notes list, by name. A name
+    without a size of its own takes the size that follows it."""
+    text = " ".join(hh_regmap.SPEC.read_text().split())
+    match = re.search(r"The base registers must be aligned \(([^)]*)\)", text)
+    assert match, "interface.rst: list of base alignments not found"
+    sizes = {}
+    waiting = []
+    for item in re.split(r",\s*|\s+and\s+", match.group(1)):
+        sized = re.fullmatch(r"(.*?)\s+([\d,]+) (bytes|KB)", item)
+        if not sized:
+            waiting.append(item)
+            continue
+        size = int(sized.group(2).replace(",", "")) * (1024 if sized.group(3) == "KB" else 1)
+        for name in waiting + [sized.group(1)]:
+            sizes[name] = size
+        waiting = []
+    assert not waiting, f"interface.rst: no alignment for {', '.join(waiting)}"
+    return sizes
+
+
 def header_block(title):
     """Object-like and function-like macro names of one titled block of the header."""
     text = HEADER.read_text()
@@ -285,18 +306,30 @@ def record_address(folder, macro, base, index):
     return int(run.stdout)
 
 
+def test_base_alignments(macros):
+    names = {"descriptor ring": "HH_DRING_ALIGN", "completion ring": "HH_CRING_ALIGN",
+             "pools": "HH_POOL_ALIGN", "the tree-mask table": "HH_MASK_ALIGN",
+             "the frequency table": "HH_ROPE_ALIGN", "the logit table": "HH_LOGIT_ALIGN"}
+    sizes = spec_alignments()
+    problems = []
+    for base, name in names.items():
+        if base not in sizes:
+            problems.append(f"interface.rst gives no alignment for {base}")
+        elif macros.get(name) != sizes[base]:
+            problems.append(f"{name} should be {sizes[base]}")
+    assert not problems, "\n".join(problems)
+
+
 def test_frequency_record(macros, tmp_path):
     entry = spec_entry("Frequency records")
     record_bytes, = spec_number(entry, r"holds records of ([\d,]+) bytes", "record size")
     stride, = spec_number(entry, r"record i is at ROPE_BASE \+ ([\d,]+) i", "record address")
     word_bits, word_stride = spec_number(entry, r"(\d+)-bit word at byte (\d+) i", "word place")
     high, low = spec_number(entry, r"bits (\d+):(\d+) hold F_i", "phase step bits")
-    align_text = " ".join(hh_regmap.SPEC.read_text().split())
-    align_kb, = spec_number(align_text, r"the frequency table (\d+) KB\)", "table alignment")
     assert stride == record_bytes and word_stride == word_bits // 8
 
     expected = {
-        "HH_ROPE_ALIGN": align_kb * 1024,
+        "HH_ROPE_ALIGN": spec_alignments()["the frequency table"],
         "HH_ROPE_REC_BYTES": record_bytes,
         "HH_ROPE_WORD_BYTES": word_stride,
         "HH_ROPE_STEP_MASK": ((1 << (high - low + 1)) - 1) << low,
@@ -318,6 +351,51 @@ def test_frequency_record(macros, tmp_path):
 
     unchecked = header_block("FREQUENCY RECORD") - set(expected) - {"HH_ROPE_REC_ADDR"}
     problems += [f"{name} is not checked against the specification" for name in sorted(unchecked)]
+    assert not problems, "\n".join(problems)
+
+
+def test_logit_record(macros, tmp_path):
+    entry = spec_entry("Logit records")
+    record_bytes, = spec_number(entry, r"holds records of ([\d,]+) bytes", "record size")
+    stride, = spec_number(entry, r"record i is at LOGIT_BASE \+ ([\d,]+) i", "record address")
+    cap_first, cap_last = spec_number(entry, r"Bytes (\d+) to (\d+) hold CAP", "CAP bytes")
+    slope_base, slope_step = spec_number(entry, r"at byte (\d+) \+ (\d+) q", "slope place")
+    heads, = spec_number(entry, r"q is below (\d+)", "query heads")
+    assert stride == record_bytes and cap_last - cap_first + 1 == slope_step == 4
+
+    expected = {
+        "HH_LOGIT_ALIGN": spec_alignments()["the logit table"],
+        "HH_LOGIT_REC_BYTES": record_bytes,
+        "HH_LOGIT_CAP_BYTE": cap_first,
+        "HH_LOGIT_SLOPE_BYTE": slope_base,
+        "HH_LOGIT_SLOPE_BYTES": slope_step,
+        "HH_LOGIT_HEADS": heads,
+    }
+    problems = []
+    for name, value in expected.items():
+        if name not in macros:
+            problems.append(f"header lacks {name}")
+        elif macros[name] != value:
+            problems.append(f"{name} is {macros[name]:#x}, the specification gives {value:#x}")
+
+    # The last slope lies inside the record's first 2,080 bytes, which the entry states.
+    used, = spec_number(entry, r"at most its first ([\d,]+) bytes", "used bytes")
+    if slope_base + slope_step * heads != used:
+        problems.append(f"slopes of {heads} heads end at byte {slope_base + slope_step * heads}, "
+                        f"the specification gives {used}")
+
+    for base, index in [(0, 0), (0xBC_0000_0000, 1), (0xFFFF_F000, 255),
+                        (0xFFFF_FFFF_F000, 255)]:
+        got = record_address(tmp_path, "HH_LOGIT_REC_ADDR", base, index)
+        if got != base + stride * index:
+            problems.append(f"HH_LOGIT_REC_ADDR({base:#x}, {index}) is {got:#x}, "
+                            f"the specification gives {base + stride * index:#x}")
+
+    unchecked = header_block("LOGIT RECORD") - set(expected) - {"HH_LOGIT_REC_ADDR"}
+    problems += [f"{name} is not checked against the specification" for name in sorted(unchecked)]
+    assert not problems, "\n".join(problems)
+
+
 @pytest.mark.parametrize("field, prefix", [("DTYPE", "HH_DTYPE_"), ("BLOCK_FMT", "HH_BLOCK_FMT_")])
 def test_field_codes(macros, field, prefix):
     """Codes that the descriptor table gives a field as "N NAME" pairs, against the

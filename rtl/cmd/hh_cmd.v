@@ -216,6 +216,7 @@ module hh_cmd #(
   wire [31:0] regs_wdog_limit;
   wire [ADDR_W-1:0] regs_mask_base;
   wire [ADDR_W-1:0] regs_rope_base;
+  wire [ADDR_W-1:0] regs_logit_base;
 
   wire fetch_valid;
   wire parse_ready;
@@ -301,6 +302,7 @@ module hh_cmd #(
       .regs_wdog_limit  (regs_wdog_limit),
       .regs_mask_base   (regs_mask_base),
       .regs_rope_base   (regs_rope_base),
+      .regs_logit_base  (regs_logit_base),
       .sts_idle         (sts_idle),
       .sts_draining     (jobs_draining),
       .sts_quiet        (sts_quiet),
@@ -357,6 +359,7 @@ module hh_cmd #(
       .regs_scale_stride(cmd_scale_stride),
       .regs_mask_base   (regs_mask_base),
       .regs_rope_base   (regs_rope_base),
+      .regs_logit_base  (regs_logit_base),
       .fetch_valid      (fetch_valid),
       .parse_ready      (parse_ready),
       .fetch_desc       (fetch_desc),

@@ -9,6 +9,7 @@ module hh_cmd_parse #(
     regs_scale_stride,
     regs_mask_base,
     regs_rope_base,
+    regs_logit_base,
 
     fetch_valid,
     parse_ready,
@@ -45,7 +46,7 @@ module hh_cmd_parse #(
   localparam [SHIFT_W-1:0] MX_BLOCK_LOG2 = 5;  // 32 elements per block-scale byte
   localparam [D_TSIZE_W-1:0] MAX_TREE = TREE_MAX;
   localparam [POS_W-1:0] TREE_WINDOW_MAX = TREE_MAX;  // windows 1 to 64 could cut a tree key
-  localparam integer NUM_CHECKS = {{(32 - SUBCODE_W) {1'b0}}, MAL_ROPE_RANGE};
+  localparam integer NUM_CHECKS = {{(32 - SUBCODE_W) {1'b0}}, MAL_LOGIT_RANGE};
 
   input clk;
   input rst_n;
@@ -54,6 +55,7 @@ module hh_cmd_parse #(
   input [31:0] regs_scale_stride;
   input [ADDR_W-1:0] regs_mask_base;
   input [ADDR_W-1:0] regs_rope_base;
+  input [ADDR_W-1:0] regs_logit_base;
 
   input fetch_valid;
   output parse_ready;
@@ -98,6 +100,9 @@ module hh_cmd_parse #(
   wire [RMODE_W-1:0] rope_mode = d[D_ROPE_MODE_LSB+:D_ROPE_MODE_W];
   wire [RDIM_W-1:0] rope_dim = d[D_ROPE_DIM_LSB+:D_ROPE_DIM_W];
   wire [D_ROPE_INDEX_W-1:0] rope_index = d[D_ROPE_INDEX_LSB+:D_ROPE_INDEX_W];
+  wire softcap = d[D_SOFTCAP_BIT];
+  wire alibi = d[D_ALIBI_BIT];
+  wire [D_LOGIT_INDEX_W-1:0] logit_index = d[D_LOGIT_INDEX_LSB+:D_LOGIT_INDEX_W];
   wire [D_ADDR_FIELD_W-1:0] bt_addr = d[D_BT_ADDR_LSB+:D_ADDR_FIELD_W];
   wire [D_ADDR_FIELD_W-1:0] q_addr = d[D_Q_ADDR_LSB+:D_ADDR_FIELD_W];
   wire [D_ADDR_FIELD_W-1:0] out_addr = d[D_OUT_ADDR_LSB+:D_ADDR_FIELD_W];
@@ -111,6 +116,8 @@ module hh_cmd_parse #(
   wire is_tree = (is_prefill || is_partition) && tree_set;
   wire rope_set = (rope_mode != RMODE_NONE);
   wire is_rope = (is_decode || is_prefill || is_partition) && rope_set;
+  wire logit_set = softcap || alibi;
+  wire is_logit = (is_decode || is_prefill || is_partition) && logit_set;
   wire is_fp4 = !is_merge && (dtype == DTYPE_FP4);
   wire is_nv = (block_fmt == BFMT_NV);
   wire bfmt_known = (block_fmt == BFMT_MX) || is_nv;
@@ -162,9 +169,7 @@ module hh_cmd_parse #(
       (out_addr[D_ADDR_FIELD_W-1:ADDR_W] != 16'd0) ||
       (aux_used && (aux_addr[D_ADDR_FIELD_W-1:ADDR_W] != 16'd0));
   wire bad_reserved = (d[D_RSVD0_LSB+:D_RSVD0_W] != {D_RSVD0_W{1'b0}}) || d[D_RSVD0B_BIT] ||
-      (d[D_RSVD1_LSB+:D_RSVD1_W] != {D_RSVD1_W{1'b0}}) ||
-      (d[D_RSVD3_LSB+:D_RSVD3_W] != {D_RSVD3_W{1'b0}}) ||
-      (d[D_RSVD7_LSB+:D_RSVD7_W] != {D_RSVD7_W{1'b0}}) || d[D_RSVD7B_BIT];
+      (d[D_RSVD1_LSB+:D_RSVD1_W] != {D_RSVD1_W{1'b0}}) || d[D_RSVD7B_BIT];
 
   // TREE CHECKS
   // The record address carries into bit 48 exactly when the record ends past
@@ -188,6 +193,14 @@ module hh_cmd_parse #(
   wire bad_rope_dim = is_rope && (rope_dim == CODE_UNUSED);
   wire bad_rope_job = is_merge && rope_set;
   wire bad_rope_range = is_rope && rope_rec[ADDR_W];
+
+  // LOGIT CHECKS
+  // The 4 KB record ends past 2^48 exactly when its address carries into bit 48.
+  wire [ADDR_W:0] logit_rec = {1'b0, regs_logit_base} + {
+    {(ADDR_W + 1 - D_LOGIT_INDEX_W - LOGIT_REC_LOG2) {1'b0}}, logit_index, {LOGIT_REC_LOG2{1'b0}}
+  };
+  wire bad_logit_job = is_merge && logit_set;
+  wire bad_logit_range = is_logit && logit_rec[ADDR_W];
 
   // Slice bytes are (first + heads) << (log2 PS + log2 d + log2 element bytes), and
   // scale bytes (first + heads) << (log2 PS + log2 scale bytes per token).
@@ -241,6 +254,7 @@ module hh_cmd_parse #(
   reg [POS_W:0] tree_end_s1;
   reg [4:0] tree_s1;  // checks TREE_SIZE to TREE_RANGE, position left out
   reg [3:0] rope_s1;  // checks ROPE_MODE to ROPE_RANGE in order
+  reg [1:0] logit_s1;  // checks LOGIT_JOB and LOGIT_RANGE
   reg [JOB_W-1:0] job_s1;
   reg is_partition_s1;
   reg aux_used_s1;
@@ -286,6 +300,9 @@ module hh_cmd_parse #(
   assign job_fields[J_RDIM_LSB+:RDIM_W] = is_rope ? rope_dim : RDIM_FULL;
   assign job_fields[J_RADDR_LSB+:ADDR_W] = is_rope ? rope_rec[ADDR_W-1:0] : {ADDR_W{1'b0}};
   assign job_fields[J_BFMT_LSB+:BFMT_W] = is_fp4 ? block_fmt : BFMT_MX;
+  assign job_fields[J_SOFTCAP_BIT] = is_logit && softcap;
+  assign job_fields[J_ALIBI_BIT] = is_logit && alibi;
+  assign job_fields[J_LADDR_LSB+:ADDR_W] = is_logit ? logit_rec[ADDR_W-1:0] : {ADDR_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +356,7 @@ module hh_cmd_parse #(
       tree_end_s1 <= tree_end;
       tree_s1 <= {bad_tree_range, bad_tree_window, bad_tree_length, bad_tree_job, bad_tree_size};
       rope_s1 <= {bad_rope_range, bad_rope_job, bad_rope_dim, bad_rope_mode};
+      logit_s1 <= {bad_logit_range, bad_logit_job};
       job_s1 <= job_fields;
     end
   end
@@ -365,6 +383,7 @@ module hh_cmd_parse #(
   wire bad_scale = !is_merge_s1 && scale_run_s1 && (scale_bytes > regs_scale_stride);
 
   wire [NUM_CHECKS-1:0] failed = {
+    logit_s1,
     rope_s1,
     tree_s1[4:3],
     bad_tree_position,

@@ -39,6 +39,7 @@ module hh_cmd_regs (
     regs_wdog_limit,
     regs_mask_base,
     regs_rope_base,
+    regs_logit_base,
 
     sts_idle,
     sts_draining,
@@ -109,6 +110,7 @@ module hh_cmd_regs (
   output [31:0] regs_wdog_limit;
   output [ADDR_W-1:0] regs_mask_base;
   output [ADDR_W-1:0] regs_rope_base;
+  output [ADDR_W-1:0] regs_logit_base;
 
   // ENGINE STATE
   input sts_idle;
@@ -149,6 +151,7 @@ module hh_cmd_regs (
   reg [31:0] wdog_limit_q;
   reg [ADDR_W-1:12] mask_base_q;  // 4 KB aligned
   reg [ADDR_W-1:12] rope_base_q;  // 4 KB aligned
+  reg [ADDR_W-1:12] logit_base_q;  // 4 KB aligned
   reg quiesced_q;
 
   // PORT CAPTURE
@@ -240,6 +243,7 @@ module hh_cmd_regs (
       REG_SCALE_STRIDE, REG_WDOG_LIMIT: idle_only = 1'b1;
       REG_MASK_BASE_LO, REG_MASK_BASE_HI: idle_only = 1'b1;
       REG_ROPE_BASE_LO, REG_ROPE_BASE_HI: idle_only = 1'b1;
+      REG_LOGIT_BASE_LO, REG_LOGIT_BASE_HI: idle_only = 1'b1;
       default: idle_only = 1'b0;
     endcase
   end
@@ -304,6 +308,7 @@ module hh_cmd_regs (
       wdog_limit_q   <= 32'd0;
       mask_base_q    <= {(ADDR_W - 12) {1'b0}};
       rope_base_q    <= {(ADDR_W - 12) {1'b0}};
+      logit_base_q   <= {(ADDR_W - 12) {1'b0}};
     end else if (write_apply) begin
       case (aw_addr_q)
         REG_CTRL: begin
@@ -335,6 +340,8 @@ module hh_cmd_regs (
         REG_MASK_BASE_HI:   mask_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
         REG_ROPE_BASE_LO:   rope_base_q[31:12] <= wd[31:12];
         REG_ROPE_BASE_HI:   rope_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
+        REG_LOGIT_BASE_LO:  logit_base_q[31:12] <= wd[31:12];
+        REG_LOGIT_BASE_HI:  logit_base_q[ADDR_W-1:32] <= wd[HI_W-1:0];
         default:            ;
       endcase
     end
@@ -451,6 +458,8 @@ module hh_cmd_regs (
       REG_JOBS_FAILED:    read_word = cmpl_jobs_failed;
       REG_ROPE_BASE_LO:   read_word = {rope_base_q[31:12], 12'd0};
       REG_ROPE_BASE_HI:   read_word = {16'd0, rope_base_q[ADDR_W-1:32]};
+      REG_LOGIT_BASE_LO:  read_word = {logit_base_q[31:12], 12'd0};
+      REG_LOGIT_BASE_HI:  read_word = {16'd0, logit_base_q[ADDR_W-1:32]};
       default:            read_word = {AXL_DATA_W{1'b0}};
     endcase
   end
@@ -500,5 +509,6 @@ module hh_cmd_regs (
   assign regs_wdog_limit   = wdog_limit_q;
   assign regs_mask_base    = {mask_base_q, 12'd0};
   assign regs_rope_base    = {rope_base_q, 12'd0};
+  assign regs_logit_base   = {logit_base_q, 12'd0};
 
 endmodule

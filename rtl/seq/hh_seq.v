@@ -117,6 +117,9 @@ module hh_seq #(
   wire [RMODE_W-1:0] seq_rmode = seq_job_q[J_RMODE_LSB+:RMODE_W];
   wire [RDIM_W-1:0] seq_rdim = seq_job_q[J_RDIM_LSB+:RDIM_W];
   wire [ADDR_W-1:0] seq_raddr = seq_job_q[J_RADDR_LSB+:ADDR_W];
+  wire seq_softcap = seq_job_q[J_SOFTCAP_BIT];
+  wire seq_alibi = seq_job_q[J_ALIBI_BIT];
+  wire [ADDR_W-1:0] seq_laddr = seq_job_q[J_LADDR_LSB+:ADDR_W];
 
   wire seq_is_part = (seq_type == JOB_PARTITION);
   wire seq_is_merge = (seq_type == JOB_MERGE);
@@ -631,6 +634,10 @@ module hh_seq #(
     seq_rec[R_RDIM_LSB+:RDIM_W] = seq_rdim;
     seq_rec[R_RADDR_LSB+:ADDR_W] = seq_raddr;
     seq_rec[R_BFMT_LSB+:BFMT_W] = seq_job_q[J_BFMT_LSB+:BFMT_W];
+    seq_rec[R_SOFTCAP_BIT] = seq_softcap;
+    seq_rec[R_ALIBI_BIT] = seq_alibi;
+    seq_rec[R_LADDR_LSB+:ADDR_W] = seq_laddr;
+    seq_rec[R_QPOS_LSB+:POS_W] = seq_qpos;
   end
 
   // WALK REQUEST
