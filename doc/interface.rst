@@ -644,8 +644,8 @@ x (QPOS - PREFIX) to that address + 8 T - 1, as one burst of the 32-byte beats
 that hold them (one to three beats) on ID 2. The burst never crosses a 4 KB
 boundary, because the record is 512-byte aligned. Its order against the
 pass's query and scale-table reads is not specified. A tree pass with no key
-reads no bitmap. A RoPE tree pass reads the words of all N nodes instead (see
-Key rotation).
+reads no bitmap. A RoPE tree pass, and a tree pass with ALIBI, reads the words
+of all N nodes instead (see Key rotation and Soft cap and ALiBi).
 
 Key rotation
 ------------
@@ -741,7 +741,10 @@ its queries, on ID 2. With SOFTCAP it reads beat 0, bytes LOGIT_BASE + 4096 x
 LOGIT_INDEX to that address + 31, as a burst of one beat. With ALIBI it reads
 the beats that hold the G slopes of its row group, beats 1 + floor(q0 / 8) to
 1 + floor((q0 + G - 1) / 8) of the record with q0 = (KV_FIRST + k) x G, as
-one burst of one or two beats. A pass with both bits reads both bursts. No
+one burst of one or two beats. A pass with both bits reads both bursts. A tree
+pass with ALIBI reads the bitmap words of all N nodes, in place of the words of
+its T nodes, as a RoPE tree pass does (see Key rotation), because the bias
+takes the positions of its tree keys from them. No
 burst crosses a 4 KB boundary, because the record is 4 KB aligned. The pass
 takes its first key only once these beats have been answered, as for its
 queries. A pass with no key reads no record beat. A record read answered

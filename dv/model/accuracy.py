@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import concurrent.futures
 import os
 import sys
@@ -44,10 +45,16 @@ TAIL_FACTORS = np.array([0.75, 0.8125, 0.875, 0.9375, 1.0, 1.03125, 1.0625, 1.25
 # REFERENCES
 
 
-def attention_f64(q, k, v, scale, attend):
-    """Softmax attention in float64. q [R, d], k and v [N, d], attend [R, N]."""
+def attention_f64(q, k, v, scale, attend, logit=None):
+    """Softmax attention in float64. q [R, d], k and v [N, d], attend [R, N]. logit, when
+    given, caps the scores at c tanh(u) and adds m (p_k - p_q) (see logit_inputs)."""
     with np.errstate(over="ignore"):
         logits = np.clip((q @ k.T) * scale, -FP32_MAX, FP32_MAX)
+    if logit is not None:
+        if logit.cap is not None:
+            logits = logit.cap * np.tanh(logits)
+        if logit.slopes is not None:
+            logits = logits + logit_bias_f64(logit)
     logits = np.where(attend, logits, -np.inf)
     top = logits.max(axis=1, keepdims=True)
     top = np.where(np.isfinite(top), top, 0.0)
@@ -82,14 +89,55 @@ def _ort_graph():
                                         providers=["CPUExecutionProvider"])
 
 
+def _ort_capped_graph():
+    """MatMul, Mul, Tanh, Mul, Add, Softmax, MatMul: the scale, the cap c tanh(u), and the
+    bias with the mask in one addend."""
+    tensor = TensorProto.DOUBLE
+    nodes = [
+        helper.make_node("MatMul", ["Q", "KT"], ["S"]),
+        helper.make_node("Mul", ["S", "SCALE"], ["U"]),
+        helper.make_node("Tanh", ["U"], ["T"]),
+        helper.make_node("Mul", ["T", "CAP"], ["C"]),
+        helper.make_node("Add", ["C", "BIAS"], ["SB"]),
+        helper.make_node("Softmax", ["SB"], ["P"], axis=-1),
+        helper.make_node("MatMul", ["P", "V"], ["O"]),
+    ]
+    inputs = [helper.make_tensor_value_info("Q", tensor, ["R", "D"]),
+              helper.make_tensor_value_info("KT", tensor, ["D", "N"]),
+              helper.make_tensor_value_info("V", tensor, ["N", "D"]),
+              helper.make_tensor_value_info("SCALE", tensor, []),
+              helper.make_tensor_value_info("CAP", tensor, []),
+              helper.make_tensor_value_info("BIAS", tensor, ["R", "N"])]
+    outputs = [helper.make_tensor_value_info("O", tensor, ["R", "D"])]
+    graph = helper.make_graph(nodes, "capped_attention", inputs, outputs)
+    onnx_model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
+    onnx.checker.check_model(onnx_model)
+    options = onnxruntime.SessionOptions()
+    options.intra_op_num_threads = 1
+    return onnxruntime.InferenceSession(onnx_model.SerializeToString(), options,
+                                        providers=["CPUExecutionProvider"])
+
+
 _SESSION = None
+_CAPPED_SESSION = None
 
 
-def attention_ort(q, k, v, scale, attend):
-    global _SESSION
+def attention_ort(q, k, v, scale, attend, logit=None):
+    """The graph of attention_f64 in onnxruntime. A soft cap takes the graph with Tanh, and
+    a bias without it rides on the mask's Add."""
+    global _SESSION, _CAPPED_SESSION
+    mask = np.where(attend, 0.0, -1.0e300)
+    if logit is not None and logit.slopes is not None:
+        mask = mask + logit_bias_f64(logit)
+    if logit is not None and logit.cap is not None:
+        if _CAPPED_SESSION is None:
+            _CAPPED_SESSION = _ort_capped_graph()
+        feeds = {"Q": q, "KT": np.ascontiguousarray(k.T), "V": v,
+                 "SCALE": np.array(scale, np.float64), "CAP": np.array(logit.cap, np.float64),
+                 "BIAS": mask}
+        return _CAPPED_SESSION.run(["O"], feeds)[0]
     if _SESSION is None:
         _SESSION = _ort_graph()
-    mask = np.where(attend, 0.0, -1.0e300)
     feeds = {"Q": q, "K": k, "V": v, "SCALE": np.array(scale, np.float64), "MASK": mask}
     return _SESSION.run(["O"], feeds)[0]
 
@@ -129,6 +177,91 @@ def rotate_f64(k, desc, regs, mem, first, last):
     turned[:, x] = k[:, x] * np.cos(angle) - k[:, y] * np.sin(angle)
     turned[:, y] = k[:, x] * np.sin(angle) + k[:, y] * np.cos(angle)
     return turned
+
+
+# SOFT CAP AND ALIBI IN FLOAT64
+
+LogitInputs = collections.namedtuple("LogitInputs", "cap slopes qpos kpos")
+
+
+def alibi_slopes(heads):
+    """The usual ALiBi slopes of a model with the given number of heads: 2^(-8 i / n) for
+    i = 1 to n when n is a power of two, and otherwise the slopes of the power of two p
+    below n followed by the first n - p of every other slope of 2p."""
+    def geometric(n):
+        return [2.0 ** (-8.0 * i / n) for i in range(1, n + 1)]
+    power = 1 << (heads.bit_length() - 1)
+    if power == heads:
+        return geometric(heads)
+    return geometric(power) + geometric(2 * power)[0::2][:heads - power]
+
+
+def _f32_words(values):
+    values = np.atleast_1d(np.asarray(values))
+    if values.dtype.kind == "u":
+        return values.astype("<u4")
+    return fp.f32_bits(values.astype(np.float32)).astype("<u4")
+
+
+def place_logit(case, index, cap=None, slopes=None):
+    """Writes record index of the logit table, placing the table on first use: CAP at byte
+    0 and the slope of query head q at byte 32 + 4q, from query head 0. Floats are rounded
+    to FP32, and unsigned integers are written as FP32 bits."""
+    if not case.regs.logit_base:
+        case.regs.logit_base = case.alloc(model.LOGIT_RECORD * 256, 4096)
+    record = case.regs.logit_base + model.LOGIT_RECORD * index
+    if cap is not None:
+        case.mem.write(record, _f32_words(cap))
+    if slopes is not None:
+        case.mem.write(record + 32, _f32_words(slopes))
+    return record
+
+
+def query_positions(desc, mem, regs):
+    """Position of each active row's query, the one at which the host rotates it: LENGTH - 1
+    for decode and partition rows, QPOS + t for token t of a prefill row, and PREFIX + c - 1
+    for token t of a tree job, with c the set bits below N of its node's word (at least 1)."""
+    rows = desc.tokens * desc.group
+    token = np.arange(rows) // desc.group
+    if desc.tsize:
+        prefix = desc.length - desc.tsize
+        record = regs.mask_base % 2 ** 48 // 4096 * 4096 + 512 * desc.tindex
+        words = mem.read(record, 8 * desc.tsize).view("<u8") & np.uint64(2 ** desc.tsize - 1)
+        nodes = desc.qpos - prefix + token
+        return prefix + np.array([max(bin(int(words[n])).count("1"), 1) for n in nodes]) - 1
+    if desc.opcode == P["JOB_PREFILL"]:
+        return desc.qpos + token
+    return np.full(rows, desc.length - 1)
+
+
+def logit_inputs(case, result, job_pass):
+    """CAP (None without SOFTCAP), the slope of each active row (None without ALIBI), and
+    the query and key positions of a pass, read from the memory as the interface
+    specification lays them out. None for a job without SOFTCAP and ALIBI."""
+    desc = result.desc
+    if desc.opcode == P["JOB_MERGE"] or not (desc.softcap or desc.alibi):
+        return None
+    regs = case.regs
+    mem = case.mem
+    record = regs.logit_base % 2 ** 48 // 4096 * 4096 + 4096 * desc.logit_index
+    rows = np.flatnonzero(job_pass.rows)
+    cap = None
+    slopes = None
+    if desc.softcap:
+        cap = float(fp.bits_f32(mem.read_u32(record)[0]))
+    if desc.alibi:
+        heads = (desc.kvfirst + job_pass.kvidx) * desc.group + rows % desc.group
+        slopes = np.array([float(fp.bits_f32(mem.read_u32(record + 32 + 4 * int(q))[0]))
+                           for q in heads])
+    qpos = query_positions(desc, mem, regs)[rows]
+    kpos = rope_positions(desc, regs, mem, job_pass.kfirst, job_pass.klast)
+    return LogitInputs(cap, slopes, qpos, kpos)
+
+
+def logit_bias_f64(logit):
+    """m (p_k - p_q) [rows, keys] in float64."""
+    distance = logit.kpos[None, :].astype(np.float64) - logit.qpos[:, None]
+    return logit.slopes[:, None] * distance
 
 
 # DEQUANTIZED INPUTS OF A PASS
@@ -329,8 +462,9 @@ def result_errors(case, result, job_pass, outputs):
     """Errors of each named result [rows, d] against both references, as fractions of the
     head's largest abs(V)."""
     rows, q, k, v, scale, attend = pass_inputs(case, result, job_pass)
-    references = {"f64": attention_f64(q, k, v, scale, attend),
-                  "ort": attention_ort(q, k, v, scale, attend)}
+    logit = logit_inputs(case, result, job_pass)
+    references = {"f64": attention_f64(q, k, v, scale, attend, logit),
+                  "ort": attention_ort(q, k, v, scale, attend, logit)}
     vmax = np.abs(v).max()
     errors = {}
     for name, values in outputs.items():
@@ -797,6 +931,258 @@ def run_fp1():
     return failures
 
 
+# SOFT CAP AND ALIBI
+
+LOGIT_INDEX = 5
+TANH_BOUND = 2.0 ** -18
+# a model with slopes up to 1: 1, 1/2, ..., 2^-7 over eight heads
+SLOPES_TO_ONE = [2.0 ** -i for i in range(8)]
+
+
+def slope_set(name):
+    return SLOPES_TO_ONE if name == "1" else alibi_slopes(int(name))
+
+
+def logit_configs():
+    """(cache, d, CAP or None, ALiBi set or None, G, KV_FIRST, spread of u, kind, 16K or
+    not). kind is "" for a plain context, "rope" (usual steps), "last" (half pairs at the
+    end of a sequence of LENGTH 2^24 - 1), "mx" and "nv" (FP4) or "tree" (64 nodes over a
+    4,096-key prefix). Every cap from 5 to 100 and every slope set occurs, each of SOFTCAP
+    and ALIBI alone and both, the spreads of u run from 0.4 to 40, and the passes take the
+    steepest and the flattest slopes of the larger sets."""
+    return [("fp8", 128, 30.0, None, 8, 0, 2.0, "", True),
+            ("int8", 256, 50.0, None, 8, 0, 1.0, "", True),
+            ("bf16", 64, 5.0, None, 8, 0, 10.0, "", True),
+            ("fp8/tok", 128, 100.0, None, 8, 0, 0.4, "", True),
+            ("int8/tok", 128, 100.0, None, 8, 0, 40.0, "", False),
+            ("bf16", 128, 5.0, None, 8, 0, 40.0, "", False),
+            ("fp8", 128, None, "8", 8, 0, 20.0, "", True),
+            ("int8", 256, None, "12", 4, 2, 10.0, "", True),
+            ("bf16", 128, None, "16", 8, 1, 40.0, "", True),
+            ("int8/tok", 64, None, "64", 8, 7, 20.0, "", True),
+            ("fp8", 128, None, "1", 8, 0, 10.0, "", True),
+            ("fp8", 128, 50.0, "64", 8, 0, 1.0, "rope", True),
+            ("bf16", 128, 20.0, "12", 6, 1, 2.0, "last", True),
+            ("fp8", 128, 30.0, "8", 8, 0, 1.5, "mx", True),
+            ("fp8", 256, None, "16", 8, 1, 20.0, "nv", True),
+            ("bf16", 128, 20.0, "16", 8, 0, 2.0, "tree", False),
+            ("int8", 256, None, "64", 1, 5, 20.0, "tree", False),
+            ("fp8", 128, 5.0, None, 2, 0, 10.0, "tree", False)]
+
+
+def logit_case(config, length, seed):
+    """A logit context over one KV head as one partition and split into four, each with
+    its merge."""
+    import gen_fp4
+    cache, d, cap, slopes, group, kvfirst, spread, kind, _ = config
+    dtype, smode = CACHES[cache]
+    heads = kvfirst + 1
+    fields = dict(opcode=P["JOB_PARTITION"], group=group, kvfirst=kvfirst, smscale=1.0,
+                  softcap=int(cap is not None), alibi=int(slopes is not None),
+                  logit_index=LOGIT_INDEX)
+    if kind in ("mx", "nv"):
+        bfmt = P["BFMT_MX"] if kind == "mx" else P["BFMT_NV"]
+        case = gen_fp4.Fp4Case(seed)
+        seq = case.add_fp4_sequence(length, 16, bfmt, d, heads=heads, gain=3.0)
+        smode = P["SMODE_HEAD"]
+        fields["bfmt"] = bfmt
+    else:
+        case = CaseBuilder(seed)
+    place_logit(case, LOGIT_INDEX, 0.0 if cap is None else cap,
+                None if slopes is None else slope_set(slopes))
+    fields["smode"] = smode
+    if kind in ("rope", "last"):
+        steps = llama_steps(d // 2)
+        case.place_rope(ROPE_INDEX, steps)
+        fields.update(rope_mode=1 if kind == "rope" else 2, rope_index=ROPE_INDEX)
+    if kind == "last":
+        first = LAST_LENGTH - length
+        span = length // 4
+        seq = case.add_sequence(LAST_LENGTH, 64, dtype, d, smode=smode, heads=heads,
+                                first=first)
+        whole = case.job(seq, window=length, part_pages=1 << 15, part_first=7, part_count=1,
+                         **fields)
+        split = case.job(seq, window=length, part_pages=span // 64, part_first=first // span,
+                         part_count=(LAST_LENGTH - 1) // span - first // span + 1, **fields)
+        return run_whole_and_split(case, whole, split, spread)
+    if kind == "tree":
+        nodes = 64
+        seq = case.add_sequence(length + nodes, 16, dtype, d, smode=smode, heads=heads)
+        place_tree(case, 1, random_tree(case.rng, nodes))
+        tokens = 8 // group
+        fields.update(tokens=tokens, tsize=nodes, tindex=1,
+                      qpos=length + int(case.rng.integers(0, nodes - tokens + 1)))
+        length += nodes
+    elif kind not in ("mx", "nv"):
+        seq = case.add_sequence(length, 16, dtype, d, smode=smode, heads=heads)
+    pages = -(-length // 16)
+    job = case.fp4_job if kind in ("mx", "nv") else case.job
+    whole = job(seq, part_pages=pages, part_count=1, **fields)
+    split = job(seq, part_pages=-(-pages // 4), part_count=4, **fields)
+    return run_whole_and_split(case, whole, split, spread)
+
+
+def chunk_bound(case):
+    """log2 of the largest abs(q_j k_j) sc of the pass, times CAP in a SOFTCAP job (the
+    arithmetic note's condition on the products, restated for the soft cap)."""
+    whole = case.results[0]
+    (job_pass, _), = whole.rows
+    _, q, k, _, scale, _ = pass_inputs(case, whole, job_pass, rotate=False)
+    largest = (np.abs(q).max(axis=0) * np.abs(k).max(axis=0)).max() * scale
+    logit = logit_inputs(case, whole, job_pass)
+    if logit.cap is not None:
+        largest *= abs(logit.cap)
+    return np.log2(largest)
+
+
+def logit_figures(config, length, seed):
+    case = logit_case(config, length, seed)
+    errors = context_errors(case)
+    whole = case.results[0]
+    (job_pass, _), = whole.rows
+    reads = sum(1 for read in whole.reads if read[0] == P["ERR_LOGIT_READ"])
+    figures = {name: figure(values) for name, values in errors.items()}
+    return figures, chunk_bound(case), job_pass.klast - job_pass.kfirst + 1, reads
+
+
+def run_logit(length, seed, jobs=1):
+    failures = 0
+    print(f"soft cap and ALiBi, one KV head, seed {seed}, whole and split into four "
+          "partitions, p99.9 and max per column; set: ALiBi slopes of a model with that "
+          "many heads (1: slopes 1 to 2^-7), q0: first query head of the pass; chunk: log2 "
+          "of the largest abs(q_j k_j) sc, times CAP with a soft cap")
+    table_header(("cache", 8), ("d", 4), ("kind", 4), ("cap", 5), ("set", 3), ("q0", 3),
+                 ("keys", 6), ("spread", 6), ("chunk", 5))
+    configs = logit_configs()
+    lengths = [length if long else 4096 for *_, long in configs]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = pool.map(logit_figures, configs, lengths, [seed] * len(configs))
+        for config, (figures, bound, keys, reads) in zip(configs, results):
+            cache, d, cap, slopes, group, kvfirst, spread, kind, _ = config
+            ok = within_target(figures) and reads == int(cap is not None) + int(
+                slopes is not None)
+            failures += not ok
+            cells = (f"{cache:>8} {d:>4} {kind or 'ctx':>4} {cap or '-':>5} "
+                     f"{slopes or '-':>3} {kvfirst * group:>3} {keys:>6} {spread:>6g} "
+                     f"{bound:>5.1f}")
+            note = "" if ok else "  FAIL"
+            if ok and bound > 4:
+                note = "  products outside the stated domain, held to the target"
+            table_row(cells, figures, note)
+    return failures
+
+
+def tanh_sample(rng, count, per_segment=1 << 14, per_binade=1 << 13):
+    """FP32 bits spread over every binade, both signs, with each segment edge of T and
+    its neighbours, and the bound beyond which T is +-1."""
+    edges = np.asarray(arith.TANH_EDGES, np.float32).view(np.uint32).astype(np.int64)
+    near = (edges[:, None] + np.arange(-256, 257)[None, :]).ravel()
+    inside = np.concatenate([edge + rng.integers(0, step, per_segment) for edge, step in
+                             zip(edges[:-1], np.diff(edges))])
+    exps = np.concatenate([np.arange(1, 255)] * per_binade)
+    binades = exps << 23 | rng.integers(0, 1 << 23, exps.size)
+    small = rng.integers(0, 1 << 23, 1 << 12)  # subnormals, read as zero
+    parts = np.concatenate([near, inside, binades, small])
+    parts = parts[(parts >= 0) & (parts < 0x7F800000)]
+    rest = max(0, count // 2 - parts.size)
+    fill = rng.integers(0, 0x7F800000, rest)
+    magnitudes = np.concatenate([parts, fill])
+    return np.concatenate([magnitudes, magnitudes | (1 << 31)]).astype(np.uint32)
+
+
+def run_tanh_sweep(seed, count=1 << 24, **sizes):
+    """T against float64 tanh of the operand as read (a subnormal u is zero): the worst
+    relative error, oddness, the bounds and monotony over the sorted sample."""
+    rng = np.random.default_rng(seed)
+    sample = tanh_sample(rng, count, **sizes)
+    worst, worst_u, problems = 0.0, 0.0, []
+    chunk = 1 << 21
+    values = np.empty(sample.size, np.float64)
+    for start in range(0, sample.size, chunk):
+        u_bits = sample[start:start + chunk]
+        u = fp.bits_f32(u_bits)
+        t = arith.tanh_t(u).astype(np.float64)
+        values[start:start + chunk] = t
+        reference = np.tanh(arith.operand(u).astype(np.float64))
+        zero = reference == 0
+        if (t[zero] != 0).any() or np.signbit(t[zero]).any():
+            problems.append("T of a zero operand is not +0")
+        rel = np.abs(t[~zero] - reference[~zero]) / np.abs(reference[~zero])
+        if rel.size and rel.max() > worst:
+            worst = float(rel.max())
+            worst_u = float(u[~zero][int(np.argmax(rel))])
+        if (np.abs(t) > 1).any():
+            problems.append("T leaves [-1, 1]")
+        beyond = np.abs(u) >= arith.TANH_ONE
+        if (np.abs(t[beyond]) != 1).any():
+            problems.append("T is not +-1 beyond its bound")
+    half = sample.size // 2
+    odd = values[:half] == -values[half:]
+    odd |= (values[:half] == 0) & (values[half:] == 0)
+    if not odd.all():
+        problems.append("T is not odd")
+    order = np.argsort(fp.bits_f32(sample).astype(np.float64), kind="stable")
+    if (np.diff(values[order]) < 0).any():
+        problems.append("T decreases")
+    ok = worst <= TANH_BOUND and not problems
+    print(f"T against float64 tanh over {sample.size:,} FP32 values: worst relative error "
+          f"{worst:.3e} (2^{np.log2(max(worst, 1e-300)):.2f}) at u = {worst_u:.9g}, bound "
+          f"2^-18; odd, monotone, within [-1, 1] and +-1 from {arith.TANH_ONE:g} on: "
+          f"{'yes' if not problems else '; '.join(sorted(set(problems)))}"
+          f"{'' if ok else '  FAIL'}")
+    return 0 if ok else 1
+
+
+def sc1_case(sm_scale, cap=100.0):
+    """SC-1 of the design review as a one-row partition job: d = 128, FP8, scale mode 1 at
+    1.0. Key A holds the products 2^-9 and -2^-9, which cancel, beside 126 products of
+    1935 x 2^-36, whose low four bits the chunk window cuts. Key B holds the 126 products
+    alone, computed exactly, so both keys have the same true score. V is +1 for A and -1
+    for B, so float64 gives 0."""
+    d = 128
+    keys = np.zeros((2, d))
+    keys[:, 2:] = 15 * 2.0 ** -9
+    keys[0, :2] = 2.0 ** -9
+    values = np.stack([np.ones(d), -np.ones(d)])
+    query = np.full(d, 129 * 2.0 ** -27)
+    query[:2] = (1.0, -1.0)
+    case = CaseBuilder(4)
+    seq = case.add_sequence(2, 16, FP8, d, heads=1, keys=keys[None], values=values[None])
+    place_logit(case, 0, cap)
+    desc = case.job(seq, opcode=P["JOB_PARTITION"], group=1, smscale=sm_scale, part_pages=1,
+                    part_count=1, softcap=1)
+    case.mem.write(desc.q_addr, fp.encode_elements(query[None], BF16))
+    case.mem.write_u32(desc.aux_addr, fp.f32_bits(np.array([1.0, 1.0], np.float32)))
+    case.submit(desc)
+    case.run()
+    result = case.results[0]
+    (job_pass, state), = result.rows
+    rows, q, k, v, scale, attend = pass_inputs(case, result, job_pass)
+    logit = logit_inputs(case, result, job_pass)
+    reference = attention_f64(q, k, v, scale, attend, logit)
+    error = np.abs(state.o[rows].astype(np.float64) - reference) / np.abs(v).max()
+    largest = (np.abs(q[0]) * np.abs(k).max(axis=0)).max() * scale
+    return error.max(), float(state.o[0, 0]), float(reference[0, 0]), largest
+
+
+def run_sc1():
+    """SC-1: with the largest abs(q_j k_j) sc at the old bound of 2^4, reported with its
+    figure; with sc CAP at 2^4, the restated domain, held to the target."""
+    failures = 0
+    print("SC-1, soft cap 100, d = 128, FP8, one row, V = +1 and -1")
+    cap = 100.0
+    for name, in_domain, sm_scale in (("sc CAP at 2^4, inside", True, 2.0 ** 13 / cap),
+                                      ("sc at 2^4, old condition", False, 2.0 ** 13)):
+        worst, got, want, largest = sc1_case(sm_scale, cap)
+        ok = worst <= TARGET_MAX
+        failures += in_domain and not ok
+        note = "" if ok else ("  FAIL" if in_domain else "  outside the stated domain")
+        print(f"{name:>28}: largest abs(q_j k_j) sc 2^{np.log2(largest):.2f}, times CAP "
+              f"2^{np.log2(largest * cap):.2f}, max {worst:.3e} (2^{np.log2(worst):.2f}), "
+              f"output {got:.6f} against {want:.6f}{note}")
+    return failures
+
+
 # DIRECTED CASES
 # Rows of the design review: cancellation in the aligned window and scores near
 # 2^17 lie outside the arithmetic note's stated domain; a flat context whose V
@@ -878,8 +1264,8 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=1,
                         help="processes for the 16K domain")
     parser.add_argument("--skip", nargs="*", default=[],
-                        choices=["sweep", "domain", "tree", "rope", "fp4", "tail",
-                                 "directed"],
+                        choices=["sweep", "domain", "tree", "rope", "fp4", "logit",
+                                 "tanh", "tail", "directed"],
                         help="parts to leave out")
     args = parser.parse_args(argv)
     names = {name: code for code, name in DTYPE_NAMES.items()}
@@ -891,6 +1277,8 @@ def main(argv=None):
         "tree": lambda: run_tree(args.seed, args.jobs),
         "rope": lambda: run_rope(args.domain_length, args.seed, args.jobs) + run_pair_bound(),
         "fp4": lambda: run_fp4(args.domain_length, args.seed, args.jobs) + run_fp1(),
+        "logit": lambda: run_logit(args.domain_length, args.seed, args.jobs) + run_sc1(),
+        "tanh": lambda: run_tanh_sweep(args.seed),
         "tail": lambda: run_tail((128, 256), args.domain_length, args.seed),
         "directed": run_directed,
     }

@@ -10,6 +10,7 @@ from hh_params import P
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "scripts"))
 import gen_pwl_tables  # noqa: E402
 import gen_rope_table  # noqa: E402
+import gen_tanh_table  # noqa: E402
 
 DOT_WIDTH = 128
 FRAC = 24
@@ -40,6 +41,7 @@ OP_COPY = P["OP_COPY"]
 SIG_TABLE, EXP2_TABLE = (np.array(table, dtype=np.int64)
                          for table in gen_pwl_tables.committed_tables())
 ROPE_ANGLES, ROPE_GAIN = gen_rope_table.committed_table()
+TANH_TABLE = np.array(gen_tanh_table.committed_table(), dtype=np.int64)
 
 PHASE_BITS = 48
 PHASE_MASK = (1 << PHASE_BITS) - 1
@@ -252,6 +254,125 @@ def rotate_key(key, phase, mode, width):
         part[:, first] = new_x
         part[:, second] = new_y
     return tuple(out)
+
+
+# SOFT CAP AND BIAS
+
+
+# Tanh: T = u below 2^-13, 16 segments a binade to 1 and 32 from 1 to 8, then +-1
+TANH_SMALL_E = 114
+TANH_ONE_E = 127
+TANH_BIG_E = 130
+TANH_Y_FRAC = 26
+
+
+def _tanh_segments():
+    """(binade e, first segment k, segment bits) of every binade of the table."""
+    return [(e, 16 * (e + 13), 4) if e < 0 else (e, 208 + 32 * e, 5) for e in range(-13, 3)]
+
+
+# u at the start of every segment, then the bound from which T is +-1
+TANH_EDGES = [2.0 ** e * (1 + j / 2 ** bits) for e, _, bits in _tanh_segments()
+              for j in range(2 ** bits)] + [8.0]
+TANH_ONE = 8.0
+
+
+def tanh_t(u):
+    """T(u) of the arithmetic note, FP32, for FP32 u of any shape."""
+    u_bits = fp.f32_bits(u).astype(np.int64)
+    sign = u_bits >> 31
+    biased = (u_bits >> 23) & 0xFF
+    frac = u_bits & 0x7FFFFF
+    e = biased - 127
+    table = biased >= TANH_SMALL_E
+    table &= biased < TANH_BIG_E
+    below_one = biased < TANH_ONE_E
+
+    # segment, offset and scale
+    k = np.where(below_one, 16 * (e + 13) + (frac >> 19), 208 + 32 * e + (frac >> 18))
+    x = np.where(below_one, frac & 0x7FFFF, frac & 0x3FFFF)
+    p = np.where(below_one, e, 0)
+    entry = TANH_TABLE[np.where(table, k, 0)]
+    q = (x * x) >> 20
+    y = entry[..., 0] + ((entry[..., 1] * x + 4 * entry[..., 2] * q) >> 18)
+    magnitude = r32(np.ldexp(y.astype(np.float64), np.where(table, p, 0) - TANH_Y_FRAC))
+    segment_value = np.where(sign == 1, -magnitude, magnitude)
+
+    out = np.where(biased == 0, np.float32(0), np.asarray(u, np.float32))
+    out = np.where(table, segment_value, out)
+    out = np.where((biased >= TANH_BIG_E) & (biased < 255),
+                   np.where(sign == 1, np.float32(-1), np.float32(1)), out)
+    out = np.where(biased == 255, fp.bits_f32(np.uint32(FP32_NAN_BITS)), out)
+    return out.astype(np.float32)
+
+
+@dataclasses.dataclass
+class LogitPass:
+    softcap: bool
+    alibi: bool
+    cap: np.uint32  # FP32 bits, read with SOFTCAP
+    slopes: np.ndarray  # FP32 bits per row, read with ALIBI
+    qpos: np.ndarray  # query position per row, with ALIBI
+    kpos: np.ndarray  # key position per key of the pass, with ALIBI
+
+    def row_flags(self):
+        """Rows whose query the pass flags: every row for a non-finite CAP, and each row
+        whose own slope is non-finite."""
+        flags = np.zeros(len(self.slopes), bool)
+        if self.softcap:
+            flags |= not np.isfinite(fp.bits_f32(self.cap))
+        if self.alibi:
+            flags |= ~np.isfinite(fp.bits_f32(self.slopes))
+        return flags
+
+
+def _nonfinite(values):
+    with np.errstate(invalid="ignore"):
+        return ~np.isfinite(np.asarray(values, dtype=np.float32))
+
+
+def canonical_nan(result, bad):
+    """result with 0x7FC00000 wherever bad is set."""
+    return np.where(bad, fp.bits_f32(np.uint32(FP32_NAN_BITS)), result).astype(np.float32)
+
+
+def capped(u, cap):
+    """c = R32(CAP x T(u)), 0x7FC00000 for a non-finite u or CAP."""
+    u = np.asarray(u, dtype=np.float32)
+    cap = np.asarray(cap, dtype=np.float32)
+    bad = _nonfinite(u) | _nonfinite(cap)
+    with np.errstate(all="ignore"):
+        result = mul(cap, tanh_t(np.where(bad, np.float32(0), u)))
+    return canonical_nan(result, bad)
+
+
+def bias(slope, distance):
+    """b = R32(m x D) for an exact integer distance D, 0x7FC00000 for a non-finite m."""
+    slope = np.asarray(slope, dtype=np.float32)
+    bad = _nonfinite(slope)
+    with np.errstate(all="ignore"):
+        exact = f64(operand(np.where(bad, np.float32(0), slope))) * np.asarray(distance,
+                                                                              np.float64)
+    return canonical_nan(r32(exact), bad)
+
+
+def biased(c, b):
+    """s' = R32(c + b), 0x7FC00000 for a non-finite operand."""
+    bad = _nonfinite(c) | _nonfinite(b)
+    with np.errstate(all="ignore"):
+        result = add(np.where(bad, np.float32(0), c), np.where(bad, np.float32(0), b))
+    return canonical_nan(result, bad)
+
+
+def logit_scores(u, logit):
+    """Scores [rows, keys] of a logit pass from the scores u of the pass."""
+    s = np.asarray(u, dtype=np.float32)
+    if logit.softcap:
+        s = capped(s, fp.bits_f32(logit.cap))
+    if logit.alibi:
+        distance = logit.kpos[None, :] - logit.qpos[:, None]
+        s = biased(s, bias(fp.bits_f32(logit.slopes)[:, None], distance))
+    return s
 
 
 # WEIGHT UNITS
@@ -495,15 +616,18 @@ def output_pass(items, merges, v_values, v_scales, subs, rows, d):
 
 
 def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend, rope=None,
-                   blocks=None):
+                   blocks=None, logit=None):
     """State of the rows after one pass. rope is None or (ROPE_MODE, R, phases [keys, R / 2])
     for a RoPE pass, whose keys are rotated after their flags are taken. blocks is
-    (BLOCK_FMT, K block scales, V block scales [keys, B]) for an FP4 pass."""
+    (BLOCK_FMT, K block scales, V block scales [keys, B]) for an FP4 pass. logit is a
+    LogitPass for a pass of a logit job, whose scores it transforms."""
     rows, d = q_raw.shape
     subs = substreams(d)
     smscale_f = fp.bits_f32(np.uint32(smscale))
     row_flag = (fp.element_nonfinite(q_raw, P["DTYPE_BF16"]).any(axis=1)
                 | ~np.isfinite(smscale_f))
+    if logit is not None:
+        row_flag = row_flag | logit.row_flags()
     if blocks is not None:
         bfmt, k_blocks, v_blocks = blocks
         k_element_flag = fp.fp4_nonfinite(k_raw, k_blocks, bfmt)
@@ -520,6 +644,8 @@ def attention_pass(q_raw, k_raw, v_raw, k_scale, v_scale, dtype, smscale, attend
         key = rotate_key(key, phase, mode, width)
     with np.errstate(all="ignore"):
         s_all = scores(q_raw, key, k_scale, smscale)
+        if logit is not None:
+            s_all = logit_scores(s_all, logit)
         items, merges, final = weight_pass(s_all, attend, key_flag, row_flag, subs)
         if blocks is not None:
             v_values = fp.fp4_values(v_raw, v_blocks, bfmt)

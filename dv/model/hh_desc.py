@@ -25,14 +25,15 @@ DESC_FIELDS = {
     "qpos": (P["D_QPOS_LSB"], P["POS_W"]),
     "rope_index": (P["D_ROPE_INDEX_LSB"], P["D_ROPE_INDEX_W"]),
     "window": (P["D_WINDOW_LSB"], P["POS_W"]),
-    "rsvd3": (P["D_RSVD3_LSB"], P["D_RSVD3_W"]),
+    "logit_index": (P["D_LOGIT_INDEX_LSB"], P["D_LOGIT_INDEX_W"]),
     "part_pages": (P["D_PART_PAGES_LSB"], P["PART_W"]),
     "part_count": (P["D_PART_COUNT_LSB"], P["PART_W"]),
     "part_first": (P["D_PART_FIRST_LSB"], P["PART_W"]),
     "user_tag": (P["D_USER_TAG_LSB"], P["D_USER_TAG_W"]),
     "smscale": (P["D_SMSCALE_LSB"], P["FP32_W"]),
     "kvfirst": (P["D_KVFIRST_LSB"], P["KVH_W"]),
-    "rsvd7": (P["D_RSVD7_LSB"], P["D_RSVD7_W"]),
+    "softcap": (P["D_SOFTCAP_BIT"], 1),
+    "alibi": (P["D_ALIBI_BIT"], 1),
     "tsize": (P["D_TSIZE_LSB"], P["D_TSIZE_W"]),
     "rsvd7b": (P["D_RSVD7B_BIT"], 1),
     "tindex": (P["D_TINDEX_LSB"], P["D_TINDEX_W"]),
@@ -93,14 +94,15 @@ class Descriptor:
     qpos: int = 0
     rope_index: int = 0
     window: int = 0
-    rsvd3: int = 0
+    logit_index: int = 0
     part_pages: int = 0
     part_count: int = 0
     part_first: int = 0
     user_tag: int = 0
     smscale: int = 0x3F800000
     kvfirst: int = 0
-    rsvd7: int = 0
+    softcap: int = 0
+    alibi: int = 0
     tsize: int = 0
     rsvd7b: int = 0
     tindex: int = 0

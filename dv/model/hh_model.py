@@ -18,6 +18,7 @@ BEAT_BYTES = P["M_BEAT_BYTES"]
 KV_BEAT_BYTES = P["KV_BEAT_BYTES"]
 ROPE_RECORD = 1 << P["ROPE_REC_LOG2"]
 ROPE_WORD_BYTES = 8
+LOGIT_RECORD = 1 << P["LOGIT_REC_LOG2"]
 
 JOB_DECODE = P["JOB_DECODE"]
 JOB_PREFILL = P["JOB_PREFILL"]
@@ -43,6 +44,7 @@ class Regs:
     wdog_limit: int = 0
     mask_base: int = 0
     rope_base: int = 0
+    logit_base: int = 0
 
     def writes(self):
         pairs = []
@@ -50,7 +52,8 @@ class Regs:
                             ("KPOOL_BASE", self.kpool_base), ("VPOOL_BASE", self.vpool_base),
                             ("KSCALE_BASE", self.kscale_base),
                             ("VSCALE_BASE", self.vscale_base),
-                            ("MASK_BASE", self.mask_base), ("ROPE_BASE", self.rope_base)):
+                            ("MASK_BASE", self.mask_base), ("ROPE_BASE", self.rope_base),
+                            ("LOGIT_BASE", self.logit_base)):
             pairs.append((P[f"REG_{name}_LO"], value & 0xFFFFFFFF))
             pairs.append((P[f"REG_{name}_HI"], value >> 32))
         pairs += [(P["REG_DRING_SIZE"], self.dring_log2), (P["REG_CRING_SIZE"], self.cring_log2),
@@ -70,6 +73,11 @@ class Regs:
         """ROPE_BASE as the engine reads it: 48 bits, the low 12 bits zero."""
         return self.rope_base & (ADDR_LIMIT - BASE_ALIGN)
 
+    @property
+    def logit_table(self):
+        """LOGIT_BASE as the engine reads it: 48 bits, the low 12 bits zero."""
+        return self.logit_base & (ADDR_LIMIT - BASE_ALIGN)
+
 
 # PARSE CHECKS
 
@@ -81,6 +89,11 @@ def is_tree(desc):
 def is_rope(desc):
     return (desc.opcode in (JOB_DECODE, JOB_PREFILL, JOB_PARTITION)
             and desc.rope_mode in (P["RMODE_INTERLEAVED"], P["RMODE_HALF"]))
+
+
+def is_logit(desc):
+    return (desc.opcode in (JOB_DECODE, JOB_PREFILL, JOB_PARTITION)
+            and bool(desc.softcap or desc.alibi))
 
 
 def element_bytes(desc):
@@ -168,7 +181,7 @@ def parse_check(desc, regs):
             return P["MAL_SCALE_STRIDE"]
         if desc.smode == P["SMODE_TOKEN"] and heads * desc.page_size * 4 > regs.scale_stride:
             return P["MAL_SCALE_STRIDE"]
-    if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd3 or desc.rsvd7 or desc.rsvd7b:
+    if desc.rsvd0 or desc.rsvd0b or desc.rsvd1 or desc.rsvd7b:
         return P["MAL_RESERVED"]
     if desc.tsize > P["TREE_MAX"]:
         return P["MAL_TREE_SIZE"]
@@ -192,6 +205,10 @@ def parse_check(desc, regs):
         return P["MAL_ROPE_JOB"]
     if rope and regs.rope_table + ROPE_RECORD * (desc.rope_index + 1) > ADDR_LIMIT:
         return P["MAL_ROPE_RANGE"]
+    if merge and (desc.softcap or desc.alibi):
+        return P["MAL_LOGIT_JOB"]
+    if is_logit(desc) and regs.logit_table + LOGIT_RECORD * (desc.logit_index + 1) > ADDR_LIMIT:
+        return P["MAL_LOGIT_RANGE"]
     return 0
 
 
@@ -365,6 +382,62 @@ def key_positions(desc, job_pass, words=None):
     return positions
 
 
+# LOGIT RECORDS
+
+
+def logit_record_addr(desc, regs):
+    return regs.logit_table + LOGIT_RECORD * desc.logit_index
+
+
+def slope_addr(desc, regs, head, member):
+    """Byte address of the slope of query head (KV_FIRST + h) x G + g, for the absolute KV
+    head KV_FIRST + h."""
+    return logit_record_addr(desc, regs) + 32 + 4 * (head * desc.group + member)
+
+
+def logit_bursts(desc, regs, head):
+    """First and last byte of each record burst of a pass of an absolute KV head: the CAP
+    beat with SOFTCAP, then the beats that hold the G slopes with ALIBI."""
+    bursts = []
+    if desc.softcap:
+        first = logit_record_addr(desc, regs)
+        bursts.append(beat_span(first, first + 3))
+    if desc.alibi:
+        bursts.append(beat_span(slope_addr(desc, regs, head, 0),
+                                slope_addr(desc, regs, head, desc.group - 1) + 3))
+    return bursts
+
+
+def logit_cap(desc, regs, mem):
+    return np.uint32(mem.read_u32(logit_record_addr(desc, regs))[0])
+
+
+def logit_slopes(desc, regs, mem, head):
+    """FP32 bits of the slope of each row, row r taking member r mod G; 0 for inactive
+    rows."""
+    rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
+    return np.array([mem.read_u32(slope_addr(desc, regs, head, r % desc.group))[0] if on
+                     else 0 for r, on in enumerate(rows)], dtype=np.uint32)
+
+
+def query_positions(desc, words=None):
+    """Query position of each row: LENGTH - 1 for decode and partition rows, QPOS + r / G for
+    prefill rows, and PREFIX + c - 1 for a tree row whose node has depth c (the set bits of
+    its word below N, at least 1), from the words of all N nodes. 0 for inactive rows."""
+    rows = np.arange(NUM_ROWS) < desc.tokens * desc.group
+    token = np.arange(NUM_ROWS) // max(desc.group, 1)
+    if is_tree(desc):
+        nodes = tree_nodes(desc)
+        depth = [max(bin(words[int(node)]).count("1"), 1) if on else 1
+                 for node, on in zip(nodes, rows)]
+        positions = tree_prefix(desc) + np.array(depth, np.int64) - 1
+    elif desc.opcode == JOB_PREFILL:
+        positions = desc.qpos + token
+    else:
+        positions = np.full(NUM_ROWS, max(desc.length - 1, 0))
+    return np.where(rows, positions, 0).astype(np.int64)
+
+
 # ADDRESSES
 
 
@@ -460,14 +533,15 @@ def _overlaps(ranges, faults, kind):
 def _counted_hits(reads, faults, counts):
     """Codes of the job's reads that meet the Nth read of a counted range. counts holds
     the reads of each range before this job and is advanced past the job's own. The model
-    counts read items, which are single bursts only for bitmap and frequency reads."""
+    counts read items, which are single bursts only for bitmap, frequency and logit-record
+    reads."""
     codes = []
     for number, (lo, hi, kind, nth) in enumerate(faults):
         if not nth:
             continue
         touching = [read for read in reads if read[-2] <= hi and lo <= read[-1]]
         for read in touching:
-            if read[0] not in (P["ERR_MASK_READ"], P["ERR_ROPE_READ"]):
+            if read[0] not in (P["ERR_MASK_READ"], P["ERR_ROPE_READ"], P["ERR_LOGIT_READ"]):
                 raise ValueError(f"counted fault {lo:#x} meets a read of code {read[0]:#x}")
         index = nth - counts[number] - 1
         if 0 <= index < len(touching):
@@ -617,6 +691,7 @@ def _pass_keys(desc, regs, mem, job_pass, result):
 def _run_attention(desc, regs, mem, result):
     d = desc.head_dim
     rope = is_rope(desc)
+    logit = is_logit(desc)
     for job_pass in job_passes(desc):
         state = arith.empty_state(NUM_ROWS, d)
         if not job_pass.empty:
@@ -626,7 +701,8 @@ def _run_attention(desc, regs, mem, result):
             bitmaps = None
             words = None
             if is_tree(desc):
-                if rope:
+                # RoPE and ALiBi tree passes take their key positions from every node
+                if rope or (logit and desc.alibi):
                     result.reads.append((P["ERR_MASK_READ"], *tree_record_burst(desc, regs)))
                     words = tree_words(desc, regs, mem)
                     active = np.arange(NUM_ROWS) < desc.tokens * desc.group
@@ -642,6 +718,17 @@ def _run_attention(desc, regs, mem, result):
                 phase = arith.phases(key_positions(desc, job_pass, words),
                                      rope_steps(desc, regs, mem))
                 rotation = (desc.rope_mode, desc.rope_width, phase)
+            bias = None
+            if logit:
+                for first, last in logit_bursts(desc, regs, job_pass.head):
+                    result.reads.append((P["ERR_LOGIT_READ"], first, last))
+                bias = arith.LogitPass(
+                    softcap=bool(desc.softcap), alibi=bool(desc.alibi),
+                    cap=logit_cap(desc, regs, mem) if desc.softcap else np.uint32(0),
+                    slopes=(logit_slopes(desc, regs, mem, job_pass.head) if desc.alibi
+                            else np.zeros(NUM_ROWS, np.uint32)),
+                    qpos=query_positions(desc, words) if desc.alibi else None,
+                    kpos=key_positions(desc, job_pass, words) if desc.alibi else None)
             result.unordered.append(list(range(first_read, len(result.reads))))
             keys, cut = _pass_keys(desc, regs, mem, job_pass, result)
             if cut is not None:
@@ -657,7 +744,7 @@ def _run_attention(desc, regs, mem, result):
             attend = attend_matrix(desc, job_pass, bitmaps)
             blocks = (desc.bfmt, k_blocks, v_blocks) if desc.fp4 else None
             state = arith.attention_pass(queries, k_raw, v_raw, k_scale, v_scale, desc.dtype,
-                                         desc.smscale, attend, rotation, blocks)
+                                         desc.smscale, attend, rotation, blocks, bias)
         result.rows.append((job_pass, state))
         _write_pass(desc, job_pass, state, result)
 

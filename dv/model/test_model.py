@@ -1,3 +1,4 @@
+import math
 from fractions import Fraction
 
 import numpy as np
@@ -5,6 +6,7 @@ import pytest
 
 import accuracy
 import gen_pwl_tables
+import gen_tanh_table
 import hh_arith as arith
 import gen_case
 import hh_fp as fp
@@ -70,10 +72,10 @@ def test_descriptor_fields_sit_at_include_positions():
 
 def test_reserved_bits_of_word_7():
     base = int.from_bytes(bytes(Descriptor().pack()), "little")
-    for name, lsb in (("rsvd7", 230), ("rsvd7b", 239)):
+    for name, lsb in (("softcap", 230), ("alibi", 231), ("rsvd7b", 239)):
         data = Descriptor(**{name: 1}).pack()
         assert int.from_bytes(bytes(data), "little") ^ base == 1 << lsb
-    assert Descriptor(rsvd7=3).pack()[28] == 0xC0
+    assert Descriptor(softcap=1, alibi=1).pack()[28] == 0xC0
     assert Descriptor(rsvd7b=1).pack()[29] == 0x80
     assert Descriptor(tsize=0x7F).pack()[29] == 0x7F
     assert bytes(Descriptor(tindex=0xFFFF).pack()[30:32]) == b"\xff\xff"
@@ -210,7 +212,7 @@ MALFORMED = [
     ("MAL_SCALE_STRIDE", dict(smode=2, kvfirst=3, kvheads=2)),
     ("MAL_RESERVED", dict(rsvd0=1)), ("MAL_RESERVED", dict(rsvd0b=1)),
     ("MAL_RESERVED", dict(rsvd1=0x8)), ("MAL_RESERVED", dict(rsvd1=0x1)),
-    ("MAL_RESERVED", dict(rsvd3=1)), ("MAL_RESERVED", dict(rsvd7=2)),
+    ("MAL_RESERVED", dict(rsvd1=0x4)), ("MAL_RESERVED", dict(rsvd1=0x2)),
     ("MAL_RESERVED", dict(rsvd7b=1)),
 ]
 
@@ -253,7 +255,7 @@ def test_valid_descriptors_pass():
 
 def test_checks_in_order():
     desc = valid_decode()
-    desc.rsvd7 = 1
+    desc.rsvd7b = 1
     desc.q_addr = 0x2002
     desc.group = 0
     assert model.parse_check(desc, REGS) == P["MAL_GROUP"]
@@ -337,7 +339,8 @@ def check_against_f64(case, result, p999=accuracy.TARGET_P999, worst=accuracy.TA
         rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
         if not attend.any():
             continue
-        reference = accuracy.attention_f64(q, k, v, scale, attend)
+        logit = accuracy.logit_inputs(case, result, job_pass)
+        reference = accuracy.attention_f64(q, k, v, scale, attend, logit)
         has_key = attend.any(axis=1)
         error = np.abs(state.o[rows][has_key] - reference[has_key]) / np.abs(v).max()
         assert np.percentile(error, 99.9) <= p999
@@ -1077,7 +1080,8 @@ def regs_from_script(lines):
                       page_stride=values[P["REG_PAGE_STRIDE"]],
                       kscale_base=wide("KSCALE_BASE"), vscale_base=wide("VSCALE_BASE"),
                       scale_stride=values[P["REG_SCALE_STRIDE"]],
-                      mask_base=wide("MASK_BASE"), rope_base=wide("ROPE_BASE"))
+                      mask_base=wide("MASK_BASE"), rope_base=wide("ROPE_BASE"),
+                      logit_base=wide("LOGIT_BASE"))
 
 
 @pytest.mark.parametrize("name", ["partition", "nonfinite", "read_errors"])
@@ -1553,7 +1557,7 @@ def test_each_tree_check_rejects(name, fields):
 
 # (fields, earlier check), each pair failing both
 TREE_PAIRS = [
-    (dict(tsize=65), dict(rsvd7=1), "MAL_RESERVED"),
+    (dict(tsize=65), dict(rsvd1=1), "MAL_RESERVED"),
     (dict(tsize=65), dict(group=0), "MAL_GROUP"),
     (dict(opcode=P["JOB_MERGE"], tsize=70), dict(rsvd0=1), "MAL_RESERVED"),
     (dict(opcode=P["JOB_DECODE"], tokens=1, qpos=0, part_pages=0, part_count=0),
@@ -1910,7 +1914,7 @@ def test_each_rope_check_rejects(name, fields):
 ROPE_PAIRS = [
     (dict(rope_mode=3), dict(rsvd1=1), "MAL_RESERVED"),
     (dict(rope_mode=3), dict(group=0), "MAL_GROUP"),
-    (dict(rope_dim=3), dict(rsvd3=1), "MAL_RESERVED"),
+    (dict(rope_dim=3), dict(rsvd0=1), "MAL_RESERVED"),
     (dict(rope_index=8), dict(q_addr=0x2100), "MAL_ALIGN"),
     (dict(rope_index=8), dict(rope_mode=3), "MAL_ROPE_MODE"),
     (dict(rope_index=8), dict(rope_dim=3), "MAL_ROPE_DIM"),
@@ -2354,3 +2358,771 @@ def test_fp4_scenario_within_target(name):
         assert result.code == 0
         if result.desc.opcode != P["JOB_MERGE"]:
             check_against_f64(case, result)
+
+
+# SOFT CAP AND ALIBI: FIELDS, REGISTER AND PARSE CHECKS
+
+DECODE = P["JOB_DECODE"]
+PREFILL = P["JOB_PREFILL"]
+PARTITION = P["JOB_PARTITION"]
+LOGIT_READ = P["ERR_LOGIT_READ"]
+
+
+def test_logit_descriptor_fields_sit_at_include_positions():
+    desc = Descriptor(window=0x654321, logit_index=0xA7, kvfirst=0x2A, softcap=1, tsize=0x55)
+    data = desc.pack()
+    assert bits_at(data, 96, 24) == 0x654321 and bits_at(data, 120, 8) == 0xA7
+    assert bits_at(data, 224, 6) == 0x2A and bits_at(data, 230, 2) == 1
+    assert bits_at(data, 232, 7) == 0x55
+    assert Descriptor.unpack(data) == desc
+    assert bits_at(Descriptor(alibi=1).pack(), 230, 2) == 2
+    assert Descriptor(logit_index=0xFF).pack()[15] == 0xFF
+
+
+def test_logit_base_registers():
+    regs = model.Regs(logit_base=0xBEEF_8765_4FFF)
+    writes = dict(regs.writes())
+    assert writes[0x0D0] == 0x8765_4FFF and writes[0x0D4] == 0xBEEF
+    assert regs.logit_table == 0xBEEF_8765_4000
+    assert model.Regs(logit_base=0x1_0000_0000_1000).logit_table == 0x1000
+    assert dict(model.Regs().writes())[0x0D0] == 0 and dict(model.Regs().writes())[0x0D4] == 0
+    assert P["LOGIT_REC_LOG2"] == 12 and LOGIT_READ == 0x0D
+
+
+# records 0 to 7 of the logit table and of the frequency table end at or below 2^48
+LOGIT_REGS = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256,
+                        rope_base=(1 << 48) - 8 * 1024, logit_base=(1 << 48) - 8 * 4096)
+
+
+def logit_desc(**fields):
+    desc = valid_decode()
+    desc.softcap, desc.logit_index = 1, 7
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    return desc
+
+
+LOGIT_MALFORMED = [
+    ("MAL_LOGIT_JOB", dict(MERGE_FIELDS)),
+    ("MAL_LOGIT_JOB", dict(MERGE_FIELDS, softcap=0, alibi=1, logit_index=255)),
+    ("MAL_LOGIT_JOB", dict(MERGE_FIELDS, alibi=1, logit_index=8)),
+    ("MAL_LOGIT_RANGE", dict(logit_index=8)),
+    ("MAL_LOGIT_RANGE", dict(softcap=0, alibi=1, logit_index=255)),
+    ("MAL_LOGIT_RANGE", dict(alibi=1, logit_index=9, opcode=PARTITION, part_pages=4,
+                             part_count=1, out_addr=0x4020)),
+    ("MAL_LOGIT_RANGE", dict(softcap=0, alibi=1, logit_index=8, opcode=PREFILL, group=2,
+                             tokens=4, qpos=90, tsize=10, tindex=1)),
+]
+
+
+@pytest.mark.parametrize("name, fields", LOGIT_MALFORMED)
+def test_each_logit_check_rejects(name, fields):
+    desc = logit_desc(**fields)
+    assert model.parse_check(desc, LOGIT_REGS) == P[name]
+    result = model.run_job(desc.pack(), LOGIT_REGS, gen_case.Memory(), 4)
+    assert result.code == P["ERR_DESC_MALFORMED"] and result.reads == [] and not result.writes
+    entry, mask = result.completion()
+    assert bits_at(entry, 32, 8) == P[name] == {"MAL_LOGIT_JOB": 27,
+                                                "MAL_LOGIT_RANGE": 28}[name]
+    assert mask == 0xFFFFFFFB
+
+
+# (fields failing a logit check, an earlier failing check, the sub-code)
+LOGIT_PAIRS = [
+    (dict(logit_index=8), dict(rsvd1=1), "MAL_RESERVED"),
+    (dict(logit_index=8), dict(rsvd7b=1), "MAL_RESERVED"),
+    (dict(logit_index=8), dict(group=0), "MAL_GROUP"),
+    (dict(logit_index=8), dict(q_addr=0x2100), "MAL_ALIGN"),
+    (dict(logit_index=8), dict(rope_mode=3), "MAL_ROPE_MODE"),
+    (dict(logit_index=8), dict(rope_mode=1, rope_dim=3), "MAL_ROPE_DIM"),
+    (dict(logit_index=8), dict(rope_mode=2, rope_index=8), "MAL_ROPE_RANGE"),
+    (dict(logit_index=8), dict(tsize=3), "MAL_TREE_JOB"),
+    (dict(alibi=1, logit_index=200), dict(tsize=65), "MAL_TREE_SIZE"),
+    (dict(MERGE_FIELDS), dict(rope_mode=1), "MAL_ROPE_JOB"),
+    (dict(MERGE_FIELDS), dict(rope_mode=3), "MAL_ROPE_MODE"),
+    (dict(MERGE_FIELDS), dict(part_count=0), "MAL_PARTITION"),
+    (dict(MERGE_FIELDS, alibi=1), dict(tsize=1), "MAL_TREE_JOB"),
+    (dict(MERGE_FIELDS, alibi=1), dict(rsvd7b=1), "MAL_RESERVED"),
+    (dict(MERGE_FIELDS, logit_index=200), dict(group=9), "MAL_GROUP"),
+]
+
+
+@pytest.mark.parametrize("fields, earlier, name", LOGIT_PAIRS)
+def test_logit_checks_come_last(fields, earlier, name):
+    assert model.parse_check(logit_desc(**fields), LOGIT_REGS) in (P["MAL_LOGIT_JOB"],
+                                                                   P["MAL_LOGIT_RANGE"])
+    assert model.parse_check(logit_desc(**dict(fields, **earlier)), LOGIT_REGS) == P[name]
+
+
+def test_logit_fields_are_not_reserved_and_ignored_where_unused():
+    # the record of index 7 ends exactly at 2^48
+    assert model.parse_check(logit_desc(), LOGIT_REGS) == 0
+    assert model.parse_check(logit_desc(softcap=0, alibi=1), LOGIT_REGS) == 0
+    assert model.parse_check(logit_desc(alibi=1, logit_index=0), LOGIT_REGS) == 0
+    # check 16 no longer covers word 3 bits 31:24 and word 7 bits 7:6
+    regs = model.Regs(pool_pages=100, page_stride=16384, scale_stride=256)
+    assert model.parse_check(logit_desc(alibi=1, logit_index=0xFF), regs) == 0
+    # LOGIT_INDEX outside logit jobs is ignored, SOFTCAP and ALIBI clear on a merge too
+    assert model.parse_check(logit_desc(softcap=0, logit_index=0xFF), LOGIT_REGS) == 0
+    merge = logit_desc(**MERGE_FIELDS, softcap=0, logit_index=0xFF)
+    assert model.parse_check(merge, LOGIT_REGS) == 0
+    # the low bits of LOGIT_BASE read as zero, and the sum is compared without a wrap
+    regs = model.Regs(pool_pages=100, page_stride=16384, logit_base=(1 << 48) - 8 * 4096 + 0xFFF)
+    assert model.parse_check(logit_desc(logit_index=7), regs) == 0
+    assert model.parse_check(logit_desc(logit_index=8), regs) == P["MAL_LOGIT_RANGE"]
+    regs = model.Regs(pool_pages=100, page_stride=16384, logit_base=(1 << 48) - 4096)
+    assert model.parse_check(logit_desc(logit_index=0), regs) == 0
+    assert model.parse_check(logit_desc(logit_index=255), regs) == P["MAL_LOGIT_RANGE"]
+    regs.logit_base = (1 << 64) - 4096
+    assert model.parse_check(logit_desc(logit_index=0), regs) == 0
+
+
+# SOFT CAP AND ALIBI: RECORD READS
+
+
+def logit_job_case(seed, group=8, kvheads=1, kvfirst=0, length=40, d=64, dtype=FP8, cap=30.0,
+                   slopes=None, index=3, **fields):
+    """A case with a logit record at index and one job over a fresh sequence; the job is
+    returned, not submitted. The slopes default to the 64-head ALiBi set, repeated over
+    every query head."""
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(length, 16, dtype, d, heads=kvfirst + kvheads)
+    if slopes is None:
+        slopes = accuracy.alibi_slopes(64) * 8
+    accuracy.place_logit(case, index, cap, slopes)
+    job = case.job(seq, group=group, kvheads=kvheads, kvfirst=kvfirst, logit_index=index,
+                   **fields)
+    return case, seq, job
+
+
+def logit_reads(result):
+    return [read[1:] for read in result.reads if read[0] == LOGIT_READ]
+
+
+@pytest.mark.parametrize("group, kvfirst, kvheads", [(3, 1, 5), (5, 0, 4), (6, 2, 4),
+                                                     (7, 3, 5), (8, 62, 2), (8, 0, 1)])
+def test_slope_beats_of_each_pass(group, kvfirst, kvheads):
+    """ALIBI reads beats 1 + floor(q0 / 8) to 1 + floor((q0 + G - 1) / 8) of the record,
+    q0 = (KV_FIRST + h) G; SOFTCAP beat 0; both bits both bursts, with the queries."""
+    for softcap, alibi in ((1, 1), (0, 1), (1, 0)):
+        case, seq, job = logit_job_case(20 + group, group, kvheads, kvfirst, length=20,
+                                        softcap=softcap, alibi=alibi)
+        case.submit(job)
+        case.run()
+        result = case.results[0]
+        assert result.code == 0
+        record = case.regs.logit_base + 4096 * 3
+        expected = []
+        for h in range(kvheads):
+            q0 = (kvfirst + h) * group
+            if softcap:
+                expected.append((record, record + 31))
+            if alibi:
+                expected.append((record + 32 * (1 + q0 // 8),
+                                 record + 32 * (1 + (q0 + group - 1) // 8) + 31))
+        assert logit_reads(result) == expected
+        # each burst is read with the queries of its pass, in the same unordered group
+        for group_reads in result.unordered:
+            codes = [result.reads[i][0] for i in group_reads]
+            assert codes.count(LOGIT_READ) == softcap + alibi
+            assert P["ERR_Q_READ"] in codes
+        if not alibi:
+            continue
+        spans = {(last - first + 1) // 32 for first, last in expected[softcap::1 + softcap]}
+        if group in (3, 5, 6, 7):
+            assert spans == {1, 2}
+        if kvfirst + kvheads == 64:
+            # query head 511 is the last slope, bytes 2076 to 2079 of the record (beat 64)
+            assert expected[-1] == (record + 32 * 64, record + 32 * 64 + 31)
+
+
+def test_logit_reads_follow_loaded_passes_only():
+    case, seq, job = logit_job_case(30, 4, 2, 0, length=400, softcap=1, alibi=1,
+                                    opcode=PARTITION, window=100, part_pages=8, part_count=4)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    loaded = [not job_pass.empty for job_pass, _ in result.rows]
+    assert loaded == [False, False, True, True] * 2
+    assert len(logit_reads(result)) == 2 * 4
+    flags = [int(data[8]) for _, data in result.writes]
+    assert flags == ([1] * 8 + [0] * 8) * 2
+
+
+def test_plain_jobs_ignore_the_logit_record():
+    """A job without SOFTCAP and ALIBI reads no record whatever LOGIT_INDEX holds, and
+    writes what it writes with LOGIT_INDEX 0."""
+    case, seq, job = logit_job_case(31, 4, 2, 0, length=90, cap=np.uint32(0x7FC00000),
+                                    slopes=np.full(64, 0x7F800000, np.uint32), index=255)
+    plain = Descriptor(**{**job.__dict__, "logit_index": 0})
+    case.submit(job)
+    case.submit(plain)
+    case.run()
+    assert same_writes(*case.results) and case.results[0].writes
+    assert not logit_reads(case.results[0]) and not case.results[0].nonfinite
+
+
+def logit_fault_case(faults, seed=32, **fields):
+    fields = dict(dict(softcap=1, alibi=1, kvheads=2, group=8), **fields)
+    case, seq, job = logit_job_case(seed, length=50, **fields)
+    record = case.regs.logit_base + 4096 * 3
+    case.submit(job)
+    for fault in faults(job, record):
+        case.fault(*fault)
+    case.run()
+    return case.results[0]
+
+
+def test_logit_read_errors():
+    # bytes 4 to 31 are ignored but read with the CAP
+    result = logit_fault_case(lambda job, record: [(record + 31, record + 31)])
+    assert result.code == LOGIT_READ and result.codes == (LOGIT_READ,) and not result.writes
+    entry, mask = result.completion()
+    assert bits_at(entry, 24, 8) == 0x0D and bits_at(entry, 16, 1) == 1
+    assert mask == 0xFFFFFFFB
+    # KV head 1's slopes (beat 2) are read by the second pass alone
+    result = logit_fault_case(lambda job, record: [(record + 64, record + 64)])
+    assert result.code == LOGIT_READ
+    assert logit_fault_case(lambda job, record: [(record + 96, record + 4095)]).code == 0
+    # a CAP that the job does not use is not read, nor are slopes
+    assert logit_fault_case(lambda job, record: [(record, record + 31)], softcap=0).code == 0
+    assert logit_fault_case(lambda job, record: [(record + 32, record + 95)], alibi=0).code == 0
+    # DECERR counts the same
+    result = logit_fault_case(lambda job, record: [(record + 40, record + 40, "DECERR")],
+                              kvheads=1)
+    assert result.code == LOGIT_READ
+    # racing with the query read of the same pass
+    result = logit_fault_case(lambda job, record: [(record, record), (job.q_addr, job.q_addr)])
+    assert result.code == P["ERR_Q_READ"] and result.codes == (P["ERR_Q_READ"], LOGIT_READ)
+    assert result.completion()[1] == 0xFFFFFFF3
+    result = logit_fault_case(lambda job, record: [(record, record), (job.bt_addr, job.bt_addr)])
+    assert result.code == P["ERR_BT_READ"] and result.codes == (P["ERR_BT_READ"],)
+
+
+def test_counted_logit_faults_place_an_error_on_a_later_pass():
+    def counted(nth, jobs=1):
+        case, seq, job = logit_job_case(33, group=8, kvheads=2, length=50, softcap=1)
+        record = case.regs.logit_base + 4096 * 3
+        for _ in range(jobs):
+            case.submit(Descriptor(**job.__dict__))
+        case.fault(record, record, nth=nth)
+        case.run()
+        return [result.code for result in case.results]
+
+    assert counted(1) == [LOGIT_READ]
+    assert counted(2) == [LOGIT_READ]
+    assert counted(3) == [0]
+    # the count runs over the ring: the third read is the first pass of the second job
+    assert counted(3, jobs=2) == [0, LOGIT_READ]
+
+
+# SOFT CAP AND ALIBI: POSITIONS
+
+
+def test_query_positions_of_each_job_type():
+    last = (1 << 24) - 1
+    desc = Descriptor(opcode=DECODE, group=5, length=1000)
+    assert list(model.query_positions(desc)) == [999] * 5 + [0] * 3
+    desc = Descriptor(opcode=PARTITION, group=8, length=last, part_pages=1, part_count=1)
+    assert list(model.query_positions(desc)) == [last - 1] * 8
+    desc = Descriptor(opcode=PREFILL, group=2, tokens=3, length=50, qpos=20)
+    assert list(model.query_positions(desc)) == [20, 20, 21, 21, 22, 22, 0, 0]
+    desc = Descriptor(opcode=PREFILL, group=1, tokens=8, length=last, qpos=last - 8)
+    assert list(model.query_positions(desc)) == list(range(last - 8, last))
+
+
+def test_tree_rows_and_keys_sit_at_their_depth():
+    # PREFIX 100, nodes 3 to 6; node 3 has two bits, node 4 none (depth 1), node 5 four,
+    # node 6 one
+    words = [0b1, 0b11, 0b101, 0b1001, 0, 0b100111, 0b1000000, 0b10000001, 0, 0b1111111111]
+    for opcode, fields in ((PREFILL, {}), (PARTITION, dict(part_pages=7, part_count=1))):
+        desc = Descriptor(opcode=opcode, group=2, tokens=4, length=110, qpos=103, tsize=10,
+                          **fields)
+        assert list(model.query_positions(desc, words)) == [101, 101, 100, 100, 103, 103,
+                                                            100, 100]
+        job_pass, = model.job_passes(desc)
+        positions = model.key_positions(desc, job_pass, words)
+        assert list(positions[:100]) == list(range(100))
+        assert list(positions[100:]) == [100, 101, 101, 101, 100, 103, 100, 101, 100, 109]
+    desc = Descriptor(opcode=PREFILL, group=8, tokens=1, length=110, qpos=109, tsize=10)
+    assert list(model.query_positions(desc, words)) == [109] * 8
+
+
+def logit_tree_case(seed, words, qpos, group=1, tokens=8, length=120, softcap=0, alibi=1,
+                    rope=False, **fields):
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(length, 16, BF16, 64)
+    accuracy.place_tree(case, 2, words)
+    accuracy.place_logit(case, 1, 4.0, [0.5, 0.25, 0.125, 1.0, 2.0 ** -5, 0.75, 0.0625, 2.0])
+    if rope:
+        case.place_rope(0, case.rng.integers(0, 1 << 48, 16))
+        fields = dict(fields, rope_mode=2, rope_dim=1)
+    job = case.job(seq, opcode=PREFILL, group=group, tokens=tokens, qpos=qpos,
+                   tsize=len(words), tindex=2, softcap=softcap, alibi=alibi, logit_index=1,
+                   smscale=0.25, **fields)
+    case.submit(job)
+    case.run()
+    return case, case.results[0]
+
+
+@pytest.mark.parametrize("softcap, alibi, rope", [(0, 1, False), (1, 1, True), (1, 0, False)])
+def test_logit_tree_jobs_read_their_words_and_meet_the_target(softcap, alibi, rope):
+    nodes = 30
+    words = accuracy.random_tree(np.random.default_rng(7), nodes)
+    case, result = logit_tree_case(34, words, 120 - nodes + 11, softcap=softcap, alibi=alibi,
+                                   rope=rope)
+    assert result.code == 0
+    record = case.regs.mask_base + 512 * 2
+    masks = [read[1:] for read in result.reads if read[0] == P["ERR_MASK_READ"]]
+    if alibi or rope:
+        # every node's word: 240 bytes, beats 0 to 7
+        assert masks == [(record, record + 255)]
+    else:
+        # nodes 11 to 18: bytes 88 to 151
+        assert masks == [(record + 64, record + 159)]
+    check_against_f64(case, result)
+
+
+def test_alibi_reference_needs_the_depth_positions():
+    """A tree whose nodes sit two levels deep: with key positions j the bias differs."""
+    nodes = 16
+    words = accuracy.tree_from_parents([-1, -1] + list(range(0, 14)))
+    case, result = logit_tree_case(35, words, 120 - 8, alibi=1)
+    check_against_f64(case, result)
+    (job_pass, state), = result.rows
+    rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
+    logit = accuracy.logit_inputs(case, result, job_pass)
+    flat = logit._replace(kpos=np.arange(job_pass.kfirst, job_pass.klast + 1),
+                          qpos=np.array([112 + r for r in range(8)]))
+    assert not np.array_equal(flat.kpos, logit.kpos)
+    wrong = accuracy.attention_f64(q, k, v, scale, attend, flat)
+    assert (np.abs(state.o[rows] - wrong) / np.abs(v).max()).max() > accuracy.TARGET_MAX
+    assert len(words) == nodes
+
+
+@pytest.mark.parametrize("softcap, alibi", [(0, 1), (1, 1), (1, 0)])
+def test_chain_tree_with_logit_matches_causal_prefill(softcap, alibi):
+    """SC-3: without a window the chain tree writes exactly what the prefill writes; with a
+    window it is held to float64."""
+    case = CaseBuilder(36 + softcap)
+    length, nodes = 200, 40
+    seq = case.add_sequence(length, 16, INT8, 128, heads=2)
+    accuracy.place_logit(case, 6, 20.0, accuracy.alibi_slopes(8))
+    logit = dict(softcap=softcap, alibi=alibi, logit_index=6, kvheads=2)
+    tree_pair(case, seq, accuracy.chain_tree(nodes), length - nodes + 5, 2, 4, **logit)
+    tree_pair(case, seq, accuracy.chain_tree(nodes), length - 4, 2, 4, window=100, tindex=4,
+              **logit)
+    case.run()
+    results = case.results
+    assert not any(r.code for r in results)
+    assert same_writes(results[0], results[1])
+    for result in results:
+        check_against_f64(case, result)
+    counts = [len(logit_reads(result)) for result in results]
+    assert counts == [2 * (softcap + alibi)] * 4
+
+
+# SOFT CAP AND ALIBI: NON-FINITE CAP AND SLOPES
+
+
+def poisoned_rows(result):
+    return [bool((data.view("<u2") == 0x7FC0).all()) for _, data in result.writes]
+
+
+@pytest.mark.parametrize("bits", [0x7FC00000, 0x7F800000, 0xFF800000, 0x7F800001])
+def test_nonfinite_cap_flags_every_row_with_a_key(bits):
+    results = []
+    for softcap, alibi in ((1, 0), (1, 1), (0, 1)):
+        case = CaseBuilder(37)
+        seq = case.add_sequence(16, 16, FP8, 64)
+        accuracy.place_tree(case, 0, [0] * 8 + [0b11] * 8)
+        accuracy.place_logit(case, 0, np.uint32(bits), [0.5])
+        job = case.job(seq, opcode=PREFILL, group=1, tokens=8, qpos=6, tsize=16,
+                       softcap=softcap, alibi=alibi)
+        case.submit(job)
+        case.run()
+        results.append(case.results[0])
+        rows = [data.view("<u2") for _, data in case.results[0].writes]
+        # nodes 6 and 7 attend no key and write zeros
+        assert [int(row.max()) for row in rows[:2]] == [0, 0]
+    assert poisoned_rows(results[0]) == [False] * 2 + [True] * 6 and results[0].nonfinite
+    assert poisoned_rows(results[1]) == [False] * 2 + [True] * 6
+    assert not any(poisoned_rows(results[2])) and not results[2].nonfinite
+
+
+def test_nonfinite_slopes_flag_their_own_rows():
+    nan, inf, ninf = (np.uint32(0x7FC00000), np.uint32(0x7F800000), np.uint32(0xFF800000))
+    slopes = np.array([0x3F800000, nan, 0x3F000000, inf, 0x00000001, ninf, 0x80000000,
+                       0x3E800000], np.uint32)
+    results = []
+    for softcap, alibi, nan_key in ((0, 1, False), (1, 1, True), (1, 0, False)):
+        case = CaseBuilder(38)
+        keys = case.random_elements((2, 48, 64), FP8)
+        if nan_key:
+            keys[0, 41, 7] = np.nan
+        seq = case.add_sequence(48, 16, FP8, 64, heads=2, keys=keys)
+        accuracy.place_logit(case, 9, 16.0, slopes)
+        # KV head 0 at G = 4 takes query heads 0 to 3 (1.0, NaN, 0.5 and inf), and KV
+        # head 1 query heads 4 to 7 (a subnormal, -inf, -0 and 0.25)
+        job = case.job(seq, opcode=PREFILL, group=4, tokens=2, qpos=40, window=2, kvheads=2,
+                       softcap=softcap, alibi=alibi, logit_index=9)
+        case.submit(job)
+        case.run()
+        results.append(case.results[0])
+    head_1 = [False, True, False, False] * 2
+    assert poisoned_rows(results[0]) == [False, True] * 4 + head_1 and results[0].nonfinite
+    # key 41 of KV head 0 is seen by token 1 alone (rows 4 to 7)
+    assert poisoned_rows(results[1]) == [False, True, False, True] + [True] * 4 + head_1
+    assert not any(poisoned_rows(results[2])) and not results[2].nonfinite
+
+
+# SOFT CAP AND ALIBI: SCORES OF WHOLE JOBS
+
+
+def test_zero_slopes_write_what_the_plain_job_writes():
+    results = []
+    for slope in (0x00000000, 0x80000000, 0x00000001, 0x807FFFFF):
+        case, seq, job = logit_job_case(39, 4, 2, 0, length=150, dtype=INT8, alibi=1,
+                                        slopes=np.full(8, slope, np.uint32))
+        case.submit(job)
+        case.submit(Descriptor(**{**job.__dict__, "alibi": 0}))
+        case.run()
+        assert same_writes(*case.results) and case.results[0].writes
+        results.append(case.results[0])
+    assert all(same_writes(results[0], other) for other in results[1:])
+
+
+def logit_spread_job(seed, cap, slopes, spread, **fields):
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(700, 16, FP8, 128, heads=1)
+    accuracy.place_logit(case, 0, cap, slopes)
+    job = case.job(seq, group=8, softcap=int(cap is not None), alibi=int(slopes is not None),
+                   **fields)
+    job.smscale = int(fp.f32_bits(accuracy.score_scale(case, job, spread)))
+    return case, seq, job
+
+
+@pytest.mark.parametrize("cap, slopes, spread", [(30.0, None, 2.0), (None, "8", 20.0),
+                                                 (5.0, "12", 10.0), (100.0, "64", 0.3)])
+def test_logit_decode_partitions_merge_and_meet_the_target(cap, slopes, spread):
+    """One partition holding every key is the decode bit for bit, and the split
+    partitions merge within the target, because every partition uses the same p_q."""
+    if slopes is not None:
+        slopes = accuracy.alibi_slopes(int(slopes))[:8]
+    case, seq, job = logit_spread_job(40, cap, slopes, spread)
+    whole = Descriptor(**{**job.__dict__, "opcode": PARTITION, "part_pages": 44,
+                          "part_count": 1})
+    whole.out_addr = case.guarded(8 * 544, 512)
+    split = Descriptor(**{**whole.__dict__, "part_pages": 5, "part_count": 9})
+    split.out_addr = case.guarded(9 * 8 * 544, 512)
+    for desc in (job, whole, split):
+        case.submit(desc)
+    case.submit(case.merge_job(split))
+    case.run()
+    decode, whole, split, merge = case.results
+    assert not any(r.code for r in case.results)
+    assert np.array_equal(decode.rows[0][1].o, whole.rows[0][1].o)
+    assert len(logit_reads(split)) == 9 * len(logit_reads(decode))
+    check_against_f64(case, decode)
+    v_max = np.abs(accuracy.pass_inputs(case, decode, decode.rows[0][0])[3]).max()
+    assert np.abs(merge.rows[0][1].o - decode.rows[0][1].o).max() <= 2.0 ** -9 * v_max
+
+
+def test_alibi_near_the_last_position():
+    length = (1 << 24) - 1
+    case = CaseBuilder(41)
+    seq = case.add_sequence(length, 64, BF16, 128, first=length - 200)
+    accuracy.place_logit(case, 0, None, [1.0, 0.5, 2.0 ** -4, 2.0 ** -8])
+    job = case.job(seq, group=4, window=150, alibi=1, smscale=0.3)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    assert result.code == 0 and result.rows[0][0].klast == length - 1
+    check_against_f64(case, result)
+
+
+def test_alibi_reference_needs_the_bias():
+    case, seq, job = logit_spread_job(42, None, accuracy.alibi_slopes(8), 5.0)
+    case.submit(job)
+    case.run()
+    result = case.results[0]
+    check_against_f64(case, result)
+    (job_pass, state), = result.rows
+    rows, q, k, v, scale, attend = accuracy.pass_inputs(case, result, job_pass)
+    wrong = accuracy.attention_f64(q, k, v, scale, attend)
+    assert (np.abs(state.o[rows] - wrong) / np.abs(v).max()).max() > accuracy.TARGET_MAX
+
+
+def one_key_case(seed, slopes, cap=None, group=4, opcode=PARTITION):
+    """A BF16 job at d = 64 over nine keys. Key 0 scores 1.5, and keys 1 to 8 score -1000
+    and are dropped, so a partition job's state holds key 0's transformed score with
+    ln w = 0. The query sits at position 8, so key 0's distance is -8."""
+    d = 64
+    keys = np.zeros((1, 9, d))
+    keys[0, 0, 0] = 1.5
+    keys[0, 1:, 0] = -1000.0
+    values = np.zeros((1, 9, d))
+    values[0, 0, :] = np.arange(d) / 32 - 1
+    values[0, 1:, :] = 7.0
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(9, 16, BF16, d, keys=keys, values=values)
+    accuracy.place_logit(case, 0, cap, slopes)
+    fields = dict(part_pages=1, part_count=1) if opcode == PARTITION else {}
+    job = case.job(seq, opcode=opcode, group=group, softcap=int(cap is not None),
+                   alibi=int(slopes is not None), smscale=1.0, **fields)
+    query = np.zeros((job.group, d))
+    query[:, 0] = 1.0
+    case.mem.write(job.q_addr, fp.encode_elements(query, BF16))
+    case.submit(job)
+    case.run()
+    return case.results[0], values[0, 0]
+
+
+def header_scores(result):
+    return [float(data.view("<f4")[0]) for _, data in result.writes]
+
+
+def test_bias_by_hand():
+    # s' = 1.5 + m (0 - 8)
+    result, v0 = one_key_case(43, [0.25, 0.5, 0.125, 1.0])
+    assert header_scores(result) == [-0.5, -2.5, 0.5, -6.5]
+    assert all(int(data.view("<u4")[1]) == 0 for _, data in result.writes)
+    for _, data in result.writes:
+        assert np.array_equal(data.view("<f4")[8:], v0.astype(np.float32))
+
+
+# SOFT CAP AND ALIBI: TANH
+
+
+def tanh_bits(values):
+    return fp.f32_bits(arith.tanh_t(fp.bits_f32(np.asarray(values, np.uint32)))).astype(np.int64)
+
+
+def test_tanh_outside_the_table():
+    cases = {
+        0x00000000: 0x00000000, 0x80000000: 0x00000000,  # zeros read as +0
+        0x00000001: 0x00000000, 0x807FFFFF: 0x00000000,  # subnormals read as zero
+        0x00800000: 0x00800000, 0x80800000: 0x80800000,  # T = u below 2^-13
+        0x38FFFFFF: 0x38FFFFFF, 0xB8FFFFFF: 0xB8FFFFFF,  # 2^-13 - 2^-37
+        0x41000000: 0x3F800000, 0xC1000000: 0xBF800000,  # 8 and above: +-1
+        0x7F7FFFFF: 0x3F800000, 0xFF7FFFFF: 0xBF800000,
+        0x7F800000: 0x7FC00000, 0xFF800000: 0x7FC00000,  # non-finite u
+        0x7FC00000: 0x7FC00000, 0xFFFFFFFF: 0x7FC00000, 0x7F800001: 0x7FC00000,
+    }
+    assert list(tanh_bits(list(cases))) == list(cases.values())
+
+
+def tanh_by_hand(u):
+    """T(u) of the table, step by step as the arithmetic note states it, on integers."""
+    u_bits = int(fp.f32_bits(np.float32(u)))
+    biased, frac = (u_bits >> 23) & 0xFF, u_bits & 0x7FFFFF
+    e = biased - 127
+    assert 114 <= biased <= 129
+    if e < 0:
+        k, x, p = 16 * (e + 13) + (frac >> 19), frac & 0x7FFFF, e
+    else:
+        k, x, p = 208 + 32 * e + (frac >> 18), frac & 0x3FFFF, 0
+    a0, a1, a2 = (int(v) for v in arith.TANH_TABLE[k])
+    q = (x * x) >> 20
+    y = a0 + ((a1 * x + 4 * a2 * q) >> 18)
+    magnitude = r32_fraction(Fraction(y) * Fraction(2) ** (p - 26))
+    return k, y, -magnitude if u_bits >> 31 else magnitude
+
+
+def test_tanh_segments_by_hand():
+    # u = 1: binade 0, k = 208, x = 0, so T = R32(A0 2^-26)
+    k, y, value = tanh_by_hand(1.0)
+    assert k == 208 and y == arith.TANH_TABLE[208][0]
+    # u = 2^-1 (1 + 2^-5): k = 192, x = 2^18, q = 2^16, so Y = A0 + A1 + A2
+    k, y, value = tanh_by_hand(0.515625)
+    assert k == 192 and y == sum(int(v) for v in arith.TANH_TABLE[192])
+    for u in (1.0, 0.515625, -0.515625, 2.0 ** -13, 7.99999952, 1.0 + 2.0 ** -19, 3.0,
+              -0.1234567, 2.0 ** -13 * 1.9999999):
+        k, y, value = tanh_by_hand(u)
+        assert float(arith.tanh_t(np.float32(u))) == value, u
+        assert abs(value - math.tanh(float(np.float32(u)))) <= 2.0 ** -18 * abs(
+            math.tanh(float(np.float32(u))))
+
+
+def test_tanh_against_both_readings_of_the_note():
+    """The model's T and the generator's evaluation agree on every edge and at random."""
+    rng = np.random.default_rng(44)
+    edges = fp.f32_bits(np.asarray(arith.TANH_EDGES, np.float32)).astype(np.int64)
+    values = np.concatenate([(edges[:, None] + np.arange(-3, 4)).ravel(),
+                             rng.integers(0, 1 << 32, 1 << 16)]) & 0xFFFFFFFF
+    values = np.concatenate([values, values ^ (1 << 31)])
+    table = gen_tanh_table.committed_table()
+    assert np.array_equal(tanh_bits(values), gen_tanh_table.tanh_bits(values, table))
+    assert np.array_equal(np.array(table, np.int64), arith.TANH_TABLE)
+    assert len(table) == 304 and len(arith.TANH_EDGES) == 305
+
+
+def test_committed_tanh_table_matches_the_fit():
+    table, _ = gen_tanh_table.tanh_table()
+    assert np.array_equal(np.array(table, np.int64), arith.TANH_TABLE)
+
+
+def tanh_sample():
+    """Every binade, both signs, each segment edge with its neighbours and random points
+    in every segment."""
+    rng = np.random.default_rng(45)
+    edges = fp.f32_bits(np.asarray(arith.TANH_EDGES, np.float32)).astype(np.int64)
+    near = (edges[:, None] + np.arange(-4, 5)).ravel()
+    inside = np.concatenate([lo + rng.integers(0, hi - lo, 64) for lo, hi in
+                             zip(edges[:-1], edges[1:])])
+    binades = (np.arange(256)[:, None] << 23 | rng.integers(0, 1 << 23, (256, 16))).ravel()
+    values = np.concatenate([near, inside, binades, [0x7F7FFFFF, 0x00800000, 0]])
+    values = values[(values & 0x7F800000) != 0x7F800000]
+    return np.unique(values)
+
+
+def test_tanh_is_odd_monotone_and_bounded():
+    magnitudes = tanh_sample()
+    positive = fp.bits_f32(tanh_bits(magnitudes)).astype(np.float64)
+    negative = fp.bits_f32(tanh_bits(magnitudes | (1 << 31))).astype(np.float64)
+    assert np.array_equal(negative, -positive)
+    # positive FP32 bit patterns sort as their values
+    assert (np.diff(positive) >= 0).all()
+    assert (np.abs(positive) <= 1).all()
+    u = fp.bits_f32(magnitudes).astype(np.float64)
+    assert (positive[u >= 8] == 1).all() and (positive[u < 8] < 1).all()
+    assert positive[u >= 2.0 ** -126].min() > 0 and not positive[u < 2.0 ** -126].any()
+
+
+def test_tanh_within_its_bound_of_math_tanh():
+    magnitudes = tanh_sample()
+    u = fp.bits_f32(magnitudes).astype(np.float64)
+    got = fp.bits_f32(tanh_bits(magnitudes)).astype(np.float64)
+    worst = 0.0
+    for value, t in zip(u, got):
+        reference = math.tanh(value if value >= 2.0 ** -126 else 0.0)
+        if reference == 0:
+            assert t == 0
+            continue
+        worst = max(worst, abs(t - reference) / reference)
+    assert 2.0 ** -22 < worst <= 2.0 ** -18
+
+
+def test_cap_by_hand():
+    cap = np.float32(30.0)
+    big = np.float32(9.0)
+    # beyond 8 T is 1, so c is CAP, with the sign of u, and a negative CAP flips it
+    assert float(arith.capped(big, cap)) == 30.0 and float(arith.capped(-big, cap)) == -30.0
+    assert float(arith.capped(big, np.float32(-20.0))) == -20.0
+    assert float(arith.capped(np.float32(3e38), np.float32(3e38))) == float(np.float32(3e38))
+    # zero, subnormal and zero-CAP products are +0
+    for u, c in ((0.0, 30.0), (-0.0, 30.0), (1e-40, 30.0), (5.0, 0.0), (5.0, -0.0),
+                 (5.0, 1e-40), (-5.0, -1e-40)):
+        got = arith.capped(np.float32(u), np.float32(c))
+        assert int(fp.f32_bits(got)) == 0, (u, c)
+    # below 2^-13 T is u, so c = R32(CAP u): 30 (1 + 2^-23) 2^-14 is 30 2^-14 plus 1.875
+    # ulps of 2^-33, which round to two
+    u = np.float32(2.0 ** -14 * (1 + 2.0 ** -23))
+    assert float(arith.capped(u, cap)) == r32_fraction(30 * Fraction(float(u)))
+    assert float(arith.capped(u, cap)) == 30 * 2.0 ** -14 + 2.0 ** -32
+    # u = 1: c = R32(30 R32(A0 2^-26))
+    t = tanh_by_hand(1.0)[2]
+    assert float(arith.capped(np.float32(1.0), cap)) == r32_fraction(30 * Fraction(t))
+    # non-finite u or CAP
+    for u, c in ((np.inf, 30.0), (np.nan, 30.0), (1.0, np.inf), (1.0, -np.inf), (1.0, np.nan)):
+        got = arith.capped(np.float32(u), np.float32(c))
+        assert int(fp.f32_bits(got)) == 0x7FC00000
+
+
+def test_bias_and_sum_by_hand():
+    def b(m, distance):
+        return float(arith.bias(np.float32(m), distance))
+
+    def s(c, bias_value):
+        return float(arith.biased(np.float32(c), np.float32(bias_value)))
+
+    assert b(0.5, -3) == -1.5 and b(-0.25, 8) == -2.0
+    # 3 (1 + 2^-23) = 3 + 1.5 ulps of 3: the tie goes to the even 3 + 2^-21
+    assert b(1 + 2.0 ** -23, 3) == 3 + 2.0 ** -21
+    # the largest distances are exact, and the product saturates
+    assert b(1.0, (1 << 24) - 1) == (1 << 24) - 1 and b(1.0, -(1 << 24) + 1) == -(1 << 24) + 1
+    assert b(2.0 ** 120, (1 << 24) - 1) == float(np.finfo(np.float32).max)
+    assert b(-2.0 ** 120, (1 << 24) - 1) == -float(np.finfo(np.float32).max)
+    # zero distance, zero and subnormal slopes give +0
+    for m, distance in ((-0.75, 0), (-0.0, 7), (1e-40, (1 << 24) - 1), (-1e-40, 3)):
+        assert int(fp.f32_bits(arith.bias(np.float32(m), distance))) == 0
+    assert b(2.0 ** -126, -1) == -2.0 ** -126
+    assert int(fp.f32_bits(arith.bias(np.float32(np.nan), 0))) == 0x7FC00000
+    assert int(fp.f32_bits(arith.bias(np.float32(-np.inf), 5))) == 0x7FC00000
+    # s' = R32(c + b)
+    assert s(1.25, -1.5) == -0.25
+    assert int(fp.f32_bits(arith.biased(np.float32(1.0), np.float32(-1.0)))) == 0
+    assert s(2.0 ** 24, 1.0) == 2.0 ** 24 and s(2.0 ** 24, 3.0) == 2.0 ** 24 + 4
+    assert s(3e38, 3e38) == float(np.finfo(np.float32).max)
+    assert s(1e-40, 1.0) == 1.0
+    assert int(fp.f32_bits(arith.biased(np.float32(np.inf), np.float32(-1.0)))) == 0x7FC00000
+
+
+def test_bias_against_fractions():
+    rng = np.random.default_rng(46)
+    slopes = random_f32(rng, 2000, -140, 110)
+    distance = rng.integers(-(1 << 24) + 1, 1 << 24, 2000)
+    distance[:300] = rng.integers(-3, 4, 300)
+    c = random_f32(rng, 2000, -30, 30)
+    b = arith.bias(slopes, distance)
+    s = arith.biased(c, b)
+    for i in range(2000):
+        want_b = r32_fraction(Fraction(flushed(slopes[i])) * int(distance[i]))
+        assert float(b[i]) == want_b
+        assert float(s[i]) == r32_fraction(Fraction(flushed(c[i])) + Fraction(want_b))
+
+
+def test_cap_and_bias_of_a_job_by_hand():
+    # SOFTCAP alone: s = R32(16 T(1.5)), exact because 16 is a power of two. The other
+    # keys cap at -16, more than 20 below.
+    result, v0 = one_key_case(47, None, cap=16.0, group=2)
+    t = tanh_by_hand(1.5)[2]
+    assert header_scores(result) == [16 * t] * 2
+    # both: s' = R32(16 T(1.5) + m (0 - 8))
+    result, v0 = one_key_case(48, [0.25, 1.0, 0.125], cap=16.0, group=3)
+    assert header_scores(result) == [r32_fraction(Fraction(16 * t) - 8 * Fraction(m))
+                                     for m in (0.25, 1.0, 0.125)]
+    # a decode writes key 0's V as BF16
+    result, v0 = one_key_case(49, [0.25, 1.0], cap=16.0, group=2, opcode=DECODE)
+    for _, data in result.writes:
+        assert np.array_equal(data.view("<u2"), fp.f32_to_bf16_bits(v0.astype(np.float32)))
+
+
+# SOFT CAP AND ALIBI: ACCURACY CHECKS
+
+
+def test_sc1_case_inside_and_outside_the_restated_domain():
+    worst, got, want, largest = accuracy.sc1_case(2.0 ** 13 / 100, 100.0)
+    assert largest * 100 == pytest.approx(16.0) and worst <= accuracy.TARGET_MAX
+    worst, got, want, largest = accuracy.sc1_case(2.0 ** 13, 100.0)
+    assert largest == 16.0 and worst > accuracy.TARGET_MAX and want == 0.0
+    assert 2.0 ** -7 < abs(got) < 2.0 ** -6
+
+
+def test_tanh_sweep_can_fail(monkeypatch, capsys):
+    sizes = dict(count=1 << 16, per_segment=16, per_binade=8)
+    assert accuracy.run_tanh_sweep(3, **sizes) == 0
+    good = arith.tanh_t
+    monkeypatch.setattr(arith, "tanh_t", lambda u: (good(u) * np.float32(1 + 2.0 ** -17)))
+    assert accuracy.run_tanh_sweep(3, **sizes) == 1
+    monkeypatch.setattr(arith, "tanh_t", lambda u: good(np.abs(u)))
+    assert accuracy.run_tanh_sweep(3, **sizes) == 1
+    assert "FAIL" in capsys.readouterr().out
+
+
+def test_logit_references_agree():
+    rng = np.random.default_rng(50)
+    q, k, v = (rng.standard_normal((n, 64)) for n in (8, 50, 50))
+    attend = rng.random((8, 50)) < 0.7
+    for cap, slopes in ((30.0, None), (None, np.linspace(0.1, 1, 8)), (5.0, np.ones(8))):
+        logit = accuracy.LogitInputs(cap, slopes, np.arange(40, 48), np.arange(50))
+        reference = accuracy.attention_f64(q, k, v, 0.05, attend, logit)
+        other = accuracy.attention_ort(q, k, v, 0.05, attend, logit)
+        assert np.abs(reference - other).max() < 1e-12
+        row = 5
+        u = q[row] @ k[attend[row]].T * 0.05
+        s = u if cap is None else cap * np.tanh(u)
+        if slopes is not None:
+            s = s + slopes[row] * (np.arange(50)[attend[row]] - (40 + row))
+        weights = np.exp(s - s.max())
+        assert np.allclose(reference[row], weights @ v[attend[row]] / weights.sum())
