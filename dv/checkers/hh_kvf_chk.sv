@@ -70,8 +70,12 @@ module hh_kvf_chk #(
     input logic [             8:0] vcmd_addr,
     input logic                    two_chunks,
     input logic                    rope_pass,
+    input logic                    logit_pass,
     input logic                    kvf_rec_pop,
     input logic [             1:0] kvf_rec_rmode,
+    input logic                    kvf_rec_tree,
+    input logic                    kvf_rec_softcap,
+    input logic                    kvf_rec_alibi,
     input logic [             1:0] kvf_rec_dtype,
     input logic [             1:0] kvf_rec_hd,
     input logic [             1:0] kvf_rec_bfmt
@@ -301,30 +305,39 @@ module hh_kvf_chk #(
   assert property (kvf_k_valid && kvf_k_kind == KIND_DATA && kvf_k_chunk |-> kvf_k_last);
 
   // V TIMING
-  // The first V chunk of a key leaves exactly V_DELAY cycles after its last K
-  // chunk, V_DELAY + ROPE_LAT in a RoPE pass, and a second one on the next cycle.
-  // No V chunk leaves otherwise. Each pass's RoPE bit is taken from its record.
-  localparam int V_LONG = V_DELAY + ROPE_LAT;
+  // The first V chunk of a key leaves exactly its pass's V delay after the key's
+  // last K chunk, and a second one on the next cycle. No V chunk leaves otherwise.
+  // The delay is V_DELAY, plus ROPE_LAT when the keys take the long path of
+  // hh_rope (RoPE, or a tree with ALiBi), plus LOGIT_LAT when the scores take the
+  // long path of hh_logit (soft cap or ALiBi). Each pass's paths are taken from
+  // its record.
+  localparam int V_MAX = V_DELAY + ROPE_LAT + LOGIT_LAT;
 
   // The cache layout of the pass is taken from the record as well.
   bit pass_rope_q;
+  bit pass_logit_q;
   bit rec_rope_q[$];
+  bit rec_logit_q[$];
   logic [5:0] pass_layout_q;
   logic [5:0] rec_layout_q[$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_rope_q   <= 1'b0;
+      pass_logit_q  <= 1'b0;
       pass_layout_q <= '0;
       rec_rope_q.delete();
+      rec_logit_q.delete();
       rec_layout_q.delete();
     end else begin
       if (kvf_rec_pop) begin
-        rec_rope_q.push_back(kvf_rec_rmode != 2'd0);
+        rec_rope_q.push_back(kvf_rec_rmode != 2'd0 || (kvf_rec_tree && kvf_rec_alibi));
+        rec_logit_q.push_back(kvf_rec_softcap || kvf_rec_alibi);
         rec_layout_q.push_back({kvf_rec_bfmt, kvf_rec_hd, kvf_rec_dtype});
       end
       if (kvf_k_valid && kvf_k_kind == KIND_START && rec_rope_q.size() != 0) begin
         pass_rope_q   <= rec_rope_q.pop_front();
+        pass_logit_q  <= rec_logit_q.pop_front();
         pass_layout_q <= rec_layout_q.pop_front();
       end
     end
@@ -333,47 +346,41 @@ module hh_kvf_chk #(
   a_start_record :
   assert property (kvf_k_valid && kvf_k_kind == KIND_START |-> rec_rope_q.size() != 0);
 
-  logic [V_LONG:0] v0_due_q;
-  logic [V_LONG+1:0] v1_due_q;
-  logic [V_LONG:0] v0_long_q;
-  logic [V_LONG+1:0] v1_long_q;
+  // Bit n of a due vector: a V chunk is due n cycles from now.
+  int pass_v_delay;
+  logic [V_MAX:0] v0_due_q;
+  logic [V_MAX:0] v1_due_q;
   wire k_key_last = kvf_k_valid && kvf_k_kind == KIND_DATA && kvf_k_last;
+
+  assign pass_v_delay = V_DELAY + (pass_rope_q ? ROPE_LAT : 0) + (pass_logit_q ? LOGIT_LAT : 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v0_due_q  <= '0;
-      v1_due_q  <= '0;
-      v0_long_q <= '0;
-      v1_long_q <= '0;
+      v0_due_q <= '0;
+      v1_due_q <= '0;
     end else begin
-      v0_due_q  <= {v0_due_q[V_LONG-1:0], k_key_last};
-      v1_due_q  <= {v1_due_q[V_LONG:0], k_key_last && two_chunks};
-      v0_long_q <= {v0_long_q[V_LONG-1:0], k_key_last && pass_rope_q};
-      v1_long_q <= {v1_long_q[V_LONG:0], k_key_last && pass_rope_q && two_chunks};
+      v0_due_q <= (v0_due_q >> 1) | ((V_MAX + 1)'(k_key_last) << (pass_v_delay - 1));
+      v1_due_q <= (v1_due_q >> 1) | ((V_MAX + 1)'(k_key_last && two_chunks) << pass_v_delay);
     end
   end
 
-  wire v0_due = v0_long_q[V_LONG-1] || (v0_due_q[V_DELAY-1] && !v0_long_q[V_DELAY-1]);
-  wire v1_due = v1_long_q[V_LONG] || (v1_due_q[V_DELAY] && !v1_long_q[V_DELAY]);
+  wire v0_due = v0_due_q[0];
+  wire v1_due = v1_due_q[0];
 
-  // The V delay depends on the pass layout and path, which may change only with no
-  // V in flight. A spent entry may remain, and a_v_due fails if the line replays it.
-  logic [V_LONG+1:0] v0_short;
-  logic [V_LONG+1:0] v1_short;
-  always_comb begin
-    v0_short = {1'b0, v0_due_q & ~v0_long_q};
-    v1_short = v1_due_q & ~v1_long_q;
-  end
-
+  // The V delay depends on the pass layout and paths, which may change only with
+  // no V chunk due.
   a_v_layout :
   assert property (two_chunks != $past(
       two_chunks
   ) || rope_pass != $past(
       rope_pass
-  ) |-> v0_short[V_DELAY-1:0] == '0 && v1_short[V_DELAY:0] == '0 && v0_long_q[V_LONG-1:0] == '0 &&
-      v1_long_q[V_LONG:0] == '0);
+  ) || logit_pass != $past(
+      logit_pass
+  ) |-> v0_due_q == '0 && v1_due_q == '0);
+  // Every key's V delay is that of its pass's K and score paths.
   a_v_path :
-  assert property (kvf_k_valid && kvf_k_kind == KIND_DATA |-> rope_pass == pass_rope_q);
+  assert property (kvf_k_valid && kvf_k_kind == KIND_DATA
+      |-> rope_pass == pass_rope_q && logit_pass == pass_logit_q);
   a_v_due :
   assert property (kvf_v_valid == (v0_due || v1_due));
   a_v_chunk :
@@ -457,6 +464,12 @@ module hh_kvf_chk #(
   cover property (|cmd_abort && kvf_outst_k != 0);
   c_fp4_split :
   cover property (k_data && pass_fp4 && pass_hd == 2'd2 && kvf_k_chunk);
+  c_v_rope :
+  cover property (k_key_last && pass_rope_q && !pass_logit_q);
+  c_v_logit :
+  cover property (k_key_last && !pass_rope_q && pass_logit_q);
+  c_v_rope_logit :
+  cover property (k_key_last && pass_rope_q && pass_logit_q);
   c_fp4_quarter_start :
   cover property (k_data && pass_fp4 && pass_hd == 2'd0 && $past(
       kvf_k_valid && kvf_k_kind == KIND_START
@@ -468,8 +481,11 @@ bind hh_kvf hh_kvf_chk #(
     .DOT_WIDTH(DOT_WIDTH)
 ) u_chk (
     .*,
-    .kvf_rec_rmode(seq_kvf_rec[R_RMODE_LSB+:RMODE_W]),
-    .kvf_rec_dtype(seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W]),
-    .kvf_rec_hd   (seq_kvf_rec[R_HD_LSB+:HD_W]),
-    .kvf_rec_bfmt (seq_kvf_rec[R_BFMT_LSB+:BFMT_W])
+    .kvf_rec_rmode  (seq_kvf_rec[R_RMODE_LSB+:RMODE_W]),
+    .kvf_rec_tree   (seq_kvf_rec[R_TREE_BIT]),
+    .kvf_rec_softcap(seq_kvf_rec[R_SOFTCAP_BIT]),
+    .kvf_rec_alibi  (seq_kvf_rec[R_ALIBI_BIT]),
+    .kvf_rec_dtype  (seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W]),
+    .kvf_rec_hd     (seq_kvf_rec[R_HD_LSB+:HD_W]),
+    .kvf_rec_bfmt   (seq_kvf_rec[R_BFMT_LSB+:BFMT_W])
 );

@@ -6,7 +6,7 @@ module hh_kvf_gate_prop_chk (
 
   `include "hh_pipe.vh"
 
-  localparam int START_WAIT_MAX = V_DELAY + ROPE_LAT + 2;
+  localparam int START_WAIT_MAX = V_DELAY + ROPE_LAT + LOGIT_LAT + 2;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -8,6 +8,7 @@ module hh_kvf_scale_chk #(
 
   `include "hh_defs.vh"
   `include "hh_stream.vh"
+  `include "hh_kvf_item.vh"
 
   localparam int RING = SRING_BEATS;
   localparam int RING_W = SRING_ADDR_W;
@@ -52,13 +53,12 @@ module hh_kvf_scale_chk #(
   // A page reserves a run exactly when its pass reads ring scales, FP4 or scale
   // mode 2. Each pass's answer is taken from its record when the planner pops
   // it, and waits here until the pass's START item leaves.
-  localparam int ITEM_MODE_LSB = KIND_W + TAG_W + 2 * TOFF_W + $clog2(ROB_BEATS);
   wire rec_ring_scales = (hh_kvf.seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
       || (hh_kvf.seq_kvf_rec[R_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
-  wire item_ring_scales = (hh_kvf.item_in[ITEM_MODE_LSB+:DTYPE_W] == DTYPE_FP4)
-      || (hh_kvf.item_in[ITEM_MODE_LSB+DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
-  wire start_item = hh_kvf.item_push && (hh_kvf.item_in[KIND_W-1:0] == KIND_START);
-  wire data_item = hh_kvf.item_push && (hh_kvf.item_in[KIND_W-1:0] == KIND_DATA);
+  wire item_ring_scales = (hh_kvf.item_in[I_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (hh_kvf.item_in[I_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
+  wire start_item = hh_kvf.item_push && (hh_kvf.item_in[I_KIND_LSB+:KIND_W] == KIND_START);
+  wire data_item = hh_kvf.item_push && (hh_kvf.item_in[I_KIND_LSB+:KIND_W] == KIND_DATA);
 
   logic wait_ring_q[$];
   logic pass_open_q;  // a START item has left

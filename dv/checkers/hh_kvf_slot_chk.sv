@@ -1,16 +1,19 @@
 // Simulation form of the reorder-buffer slot proofs of hh_kvf: reservations, hand-back and owners.
-module hh_kvf_slot_chk (
+module hh_kvf_slot_chk #(
+    parameter int NUM_ROWS = 8
+) (
     input logic clk,
     input logic rst_n
 );
 
   `include "hh_defs.vh"
+  `include "hh_stream.vh"
   `include "hh_pipe.vh"
+  `include "hh_kvf_item.vh"
 
   localparam int BEATS = ROB_BEATS;
   localparam int MAX_FREE = 16;
   localparam int AHEAD_BEATS = 64;
-  localparam int ITEM_ROB_LSB = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -19,9 +22,10 @@ module hh_kvf_slot_chk (
   // A span may be handed back while the V line still holds a read of one of
   // its slots from the previous round, and the slot's V beat is then stale,
   // unless the line is shorter than the distance between a slot's read and
-  // its next hand-back.
+  // its next hand-back. The longest line is that of a pass on the long paths
+  // of both hh_rope and hh_logit.
   initial begin
-    a_lag_fits : assert (V_DELAY + ROPE_LAT + 2 <= BEATS - AHEAD_BEATS);
+    a_lag_fits : assert (V_DELAY + ROPE_LAT + LOGIT_LAT + 2 <= BEATS - AHEAD_BEATS);
   end
 
   // PORT EVENTS
@@ -293,7 +297,7 @@ module hh_kvf_slot_chk (
   a_reserve_at_alloc :
   assert property (reserve |-> burst_rob == alloc_q);
   a_item_at_alloc :
-  assert property (hh_kvf.item_push |-> hh_kvf.item_in[ITEM_ROB_LSB+:9] == alloc_q);
+  assert property (hh_kvf.item_push |-> hh_kvf.item_in[I_ROB_LSB+:ROB_ADDR_W] == alloc_q);
   a_two_waiting :
   assert property (!reserve_third);
 
@@ -344,7 +348,9 @@ module hh_kvf_slot_chk (
 
 endmodule
 
-bind hh_kvf hh_kvf_slot_chk u_slot_chk (
+bind hh_kvf hh_kvf_slot_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_slot_chk (
     .clk  (clk),
     .rst_n(rst_n)
 );

@@ -17,6 +17,8 @@ async2sync
 [files]
 ../../rtl/include/hh_defs.vh
 ../../rtl/include/hh_stream.vh
+../../rtl/include/hh_kvf_item.vh
+../../rtl/include/hh_kvf_cmd.vh
 ../../rtl/include/hh_pipe.vh
 ../../rtl/kvf/hh_kvf_gate.v
 hh_kvf_gate_prove.sv

@@ -1,43 +1,62 @@
 // Proof harness of entry-gate progress: resident keys and credited STARTs pass within a bound.
 module hh_kvf_gate_prove (
-    input         clk,
-    input         rst_n,
-    input [  3:0] abort_vec,
-    input [  3:0] tag_busy,
-    input         item_valid,
-    input [ 48:0] item,
-    input [511:0] resident_k,
-    input [511:0] resident_v,
-    input         skey_valid,
-    input         sval_valid,
-    input         deq_q_loaded,
-    input         out_release
+    clk,
+    rst_n,
+    abort_vec,
+    tag_busy,
+    item_valid,
+    item,
+    resident_k,
+    resident_v,
+    skey_valid,
+    sval_valid,
+    deq_q_loaded,
+    out_release
 );
 
+  localparam NUM_ROWS = 8;
+  `include "hh_defs.vh"
+  `include "hh_stream.vh"
   `include "hh_pipe.vh"
+  `include "hh_kvf_item.vh"
+  `include "hh_kvf_cmd.vh"
 
-  localparam VLINE = V_DELAY + ROPE_LAT + 1;
+  input clk;
+  input rst_n;
+  input [NUM_TAGS-1:0] abort_vec;
+  input [NUM_TAGS-1:0] tag_busy;
+  input item_valid;
+  input [ITEM_W-1:0] item;
+  input [ROB_BEATS-1:0] resident_k;
+  input [ROB_BEATS-1:0] resident_v;
+  input skey_valid;
+  input sval_valid;
+  input deq_q_loaded;
+  input out_release;
+
+  localparam VLINE = V_DELAY + ROPE_LAT + LOGIT_LAT + 1;
 
   wire item_pop;
   wire scale_pop;
   wire cmd_valid;
-  wire [1:0] cmd_kind;
-  wire [1:0] cmd_tag;
-  wire [23:0] cmd_pos;
+  wire [KIND_W-1:0] cmd_kind;
+  wire [TAG_W-1:0] cmd_tag;
+  wire [POS_W-1:0] cmd_pos;
   wire cmd_read;
-  wire [8:0] cmd_addr;
+  wire [ROB_ADDR_W-1:0] cmd_addr;
   wire cmd_clear;
-  wire [2:0] cmd_op;
-  wire [1:0] cmd_part;
+  wire [LOP_W-1:0] cmd_op;
+  wire [CMD_PART_W-1:0] cmd_part;
   wire cmd_chunk;
   wire cmd_last;
   wire cmd_block;
-  wire [63:0] cmd_kscale;
-  wire [63:0] cmd_vscale;
+  wire [BSCALE_W-1:0] cmd_kscale;
+  wire [BSCALE_W-1:0] cmd_vscale;
   wire two_chunks;
   wire rope_pass;
+  wire logit_pass;
   wire job_end_valid;
-  wire [1:0] job_end_tag;
+  wire [TAG_W-1:0] job_end_tag;
 
   // V LINE
   // hh_kvf replays every K command on V through a line of VLINE stages, and
@@ -61,9 +80,9 @@ module hh_kvf_gate_prove (
       .resident_k   (resident_k),
       .resident_v   (resident_v),
       .skey_valid   (skey_valid),
-      .skey_data    (256'd0),
+      .skey_data    ({M_DATA_W{1'b0}}),
       .sval_valid   (sval_valid),
-      .sval_data    (256'd0),
+      .sval_data    ({M_DATA_W{1'b0}}),
       .scale_pop    (scale_pop),
       .deq_q_loaded (deq_q_loaded),
       .out_release  (out_release),
@@ -84,6 +103,7 @@ module hh_kvf_gate_prove (
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
       .rope_pass    (rope_pass),
+      .logit_pass   (logit_pass),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );
@@ -93,7 +113,7 @@ module hh_kvf_gate_prove (
   // next key is resident and its scales are in. A START is ready when its
   // query credit is in and the previous pass has been released.
   wire key_ready = u_gate.head_data && u_gate.key_resident && u_gate.scales_ready;
-  wire start_ready = item_valid && (item[1:0] == 2'd1) && (u_gate.credit_q != 3'd0)
+  wire start_ready = item_valid && (item[I_KIND_LSB+:KIND_W] == KIND_START) && (u_gate.credit_q != 3'd0)
       && u_gate.released && !u_gate.key_busy_q;
 
   reg [1:0] busy_run_q;  // cycles in a row inside one key

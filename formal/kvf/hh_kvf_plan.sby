@@ -13,6 +13,7 @@ async2sync
 [files]
 ../../rtl/include/hh_defs.vh
 ../../rtl/include/hh_stream.vh
+../../rtl/include/hh_kvf_item.vh
 ../../rtl/common/hh_fifo.v
 ../../rtl/kvf/hh_kvf_mul.v
 ../../rtl/kvf/hh_kvf_plan.v

@@ -1,26 +1,44 @@
 // Proof harness of the reorder-buffer and scale-ring reservations of hh_kvf_plan at full size.
 module hh_kvf_plan_prove (
-    input         clk,
-    input         rst_n,
-    input [  3:0] abort_vec,
-    input [ 31:0] page_stride,
-    input [ 31:0] scale_stride,
-    input         seq_kvf_rec_valid,
-    input [906:0] seq_kvf_rec,
-    input         bt_page_valid,
-    input [ 71:0] bt_page,
-    input         burst_room,
-    input         item_room,
-    input         sreq_room,
-    input [  4:0] rob_free,
-    input         sring_free_k,
-    input         sring_free_v,
-    input         follow_pick
+    clk,
+    rst_n,
+    abort_vec,
+    page_stride,
+    scale_stride,
+    seq_kvf_rec_valid,
+    seq_kvf_rec,
+    bt_page_valid,
+    bt_page,
+    burst_room,
+    item_room,
+    sreq_room,
+    rob_free,
+    sring_free_k,
+    sring_free_v,
+    follow_pick
 );
 
   localparam NUM_ROWS = 8;
   `include "hh_defs.vh"
   `include "hh_stream.vh"
+  `include "hh_kvf_item.vh"
+
+  input clk;
+  input rst_n;
+  input [NUM_TAGS-1:0] abort_vec;
+  input [31:0] page_stride;
+  input [31:0] scale_stride;
+  input seq_kvf_rec_valid;
+  input [REC_W-1:0] seq_kvf_rec;
+  input bt_page_valid;
+  input [PAGE_ENTRY_W-1:0] bt_page;
+  input burst_room;
+  input item_room;
+  input sreq_room;
+  input [4:0] rob_free;
+  input sring_free_k;
+  input sring_free_v;
+  input follow_pick;
 
   localparam BEATS = 512;
   localparam RING_BEATS = 256;
@@ -31,7 +49,7 @@ module hh_kvf_plan_prove (
   wire vburst_push;
   wire [63:0] burst;
   wire item_push;
-  wire [48:0] item;
+  wire [ITEM_W-1:0] item;
   wire sreq_push;
   wire [62:0] sreq;
 
@@ -105,14 +123,13 @@ module hh_kvf_plan_prove (
   // A START item must carry the mode of the record popped with its START page.
   // One popped record, picked freely, is followed to its START item, which
   // covers every record. Each DATA item is then checked against the mode of
-  // the last START item, whose pass mode starts at bit I_MODE_LSB.
-  localparam I_MODE_LSB = KIND_W + TAG_W + 2 * TOFF_W + $clog2(ROB_BEATS);
+  // the last START item.
   wire rec_ring_scales = (seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
       || (seq_kvf_rec[R_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
-  wire item_ring_scales = (item[I_MODE_LSB+:DTYPE_W] == DTYPE_FP4)
-      || (item[I_MODE_LSB+DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
-  wire start_item = item_push && (item[KIND_W-1:0] == KIND_START);
-  wire data_item = item_push && (item[KIND_W-1:0] == KIND_DATA);
+  wire item_ring_scales = (item[I_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (item[I_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
+  wire start_item = item_push && (item[I_KIND_LSB+:KIND_W] == KIND_START);
+  wire data_item = item_push && (item[I_KIND_LSB+:KIND_W] == KIND_DATA);
   reg [2:0] starts_q;  // START pages popped whose items have not left
   reg follow_q;
   reg follow_ring_q;
@@ -162,7 +179,7 @@ module hh_kvf_plan_prove (
         assert (used_q + burst_beats <= BEATS);
       end
       // the gate starts every item where its reservation starts
-      if (item_push) assert (item[24:16] == alloc_q);
+      if (item_push) assert (item[I_ROB_LSB+:ROB_ADDR_W] == alloc_q);
       // the planner's own count is exact
       assert (dut.rob_used_q == used_q);
       // a ring hands back only slots it holds

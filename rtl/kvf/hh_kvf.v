@@ -74,21 +74,18 @@ module hh_kvf #(
   `include "hh_defs.vh"
   `include "hh_stream.vh"
   `include "hh_pipe.vh"
+  `include "hh_kvf_item.vh"
+  `include "hh_kvf_cmd.vh"
 
   // LOCAL LAYOUTS
-  localparam ROB_ADDR_W = 9;
   localparam BLEN_W = 5;
   localparam BURST_W = TAG_W + BLEN_W + ROB_ADDR_W + ADDR_W;
   localparam BURST_FIFO_DEPTH = 4;
-  localparam ITEM_W = KIND_W + TAG_W + 2 * TOFF_W + ROB_ADDR_W + POS_W;
-  localparam ITEM_ROB_LSB = KIND_W + TAG_W + 2 * TOFF_W;
   localparam ITEM_FIFO_DEPTH = 64;
   localparam SREQ_W = TAG_W + SRUN_N_W + SRING_ADDR_W + ADDR_W;
   localparam SREQ_FIFO_DEPTH = 4;
   localparam OUTST_W = 6;
   localparam SOUTST_W = 8;
-  localparam LOP_W = 3;
-  localparam CMD_PART_W = 2;  // quarter or half of a beat
   localparam SBEAT_W = M_DATA_W;
   localparam CHUNK_W = DOT_WIDTH * 16;
   localparam ROB_FREE_W = 5;
@@ -534,6 +531,7 @@ module hh_kvf #(
   wire [SWORD_W-1:0] cmd_vscale;
   wire two_chunks;
   wire rope_pass;
+  wire logit_pass;
   reg vline_busy;
 
   hh_kvf_gate #(
@@ -572,6 +570,7 @@ module hh_kvf #(
       .cmd_vscale   (cmd_vscale),
       .two_chunks   (two_chunks),
       .rope_pass    (rope_pass),
+      .logit_pass   (logit_pass),
       .job_end_valid(job_end_valid),
       .job_end_tag  (job_end_tag)
   );
@@ -585,8 +584,8 @@ module hh_kvf #(
   // before the gate reads it. A beat for a slot whose previous beat is still unread
   // waits in the write queue. The latency samples take both handshakes from the
   // ports' registers, each one cycle late, so that they measure the bus latency.
-  wire start_push = item_push && (item_in[KIND_W-1:0] == KIND_START);
-  wire start_pop = item_pop && (item[KIND_W-1:0] == KIND_START);
+  wire start_push = item_push && (item_in[I_KIND_LSB+:KIND_W] == KIND_START);
+  wire start_pop = item_pop && (item[I_KIND_LSB+:KIND_W] == KIND_START);
 
   hh_kvf_ahead u_ahead (
       .clk       (clk),
@@ -596,7 +595,7 @@ module hh_kvf #(
       .rd_clear  (cmd_clear),
       .start_push(start_push),
       .start_pop (start_pop),
-      .start_slot(item_in[ITEM_ROB_LSB+:ROB_ADDR_W]),
+      .start_slot(item_in[I_ROB_LSB+:ROB_ADDR_W]),
       .k_ar_take (k_ar_taken),
       .k_ar_id   (k_ar_taken_id),
       .k_r_take  (k_r_taken),
@@ -639,19 +638,24 @@ module hh_kvf #(
 
   // V DELAY LINE
   // V replays the K reads V_DELAY cycles later, plus one for a two-chunk key,
-  // because V follows the key's last K chunk, and plus ROPE_LAT in a RoPE pass.
-  localparam VC_BLOCK_BIT = SWORD_W;
-  localparam VC_LAST_BIT = VC_BLOCK_BIT + 1;
-  localparam VC_CHUNK_BIT = VC_LAST_BIT + 1;
-  localparam VC_PART_LSB = VC_CHUNK_BIT + 1;
-  localparam VC_OP_LSB = VC_PART_LSB + CMD_PART_W;
-  localparam VC_ADDR_LSB = VC_OP_LSB + LOP_W;
-  localparam VC_CLEAR_BIT = VC_ADDR_LSB + ROB_ADDR_W;
-  localparam VC_READ_BIT = VC_CLEAR_BIT + 1;
-  localparam VCMD_W = VC_READ_BIT + 1;
-  localparam VLINE = V_DELAY + ROPE_LAT + 1;
+  // because V follows the key's last K chunk. It waits ROPE_LAT more in a pass
+  // whose keys take the long path of hh_rope, and LOGIT_LAT more in one whose
+  // scores take the long path of hh_logit.
+  localparam VCMD_SCALE_LSB = 0;
+  localparam VCMD_BLOCK_BIT = VCMD_SCALE_LSB + SWORD_W;
+  localparam VCMD_LAST_BIT = VCMD_BLOCK_BIT + 1;
+  localparam VCMD_CHUNK_BIT = VCMD_LAST_BIT + 1;
+  localparam VCMD_PART_LSB = VCMD_CHUNK_BIT + 1;
+  localparam VCMD_OP_LSB = VCMD_PART_LSB + CMD_PART_W;
+  localparam VCMD_ADDR_LSB = VCMD_OP_LSB + LOP_W;
+  localparam VCMD_CLEAR_BIT = VCMD_ADDR_LSB + ROB_ADDR_W;
+  localparam VCMD_READ_BIT = VCMD_CLEAR_BIT + 1;
+  localparam VCMD_W = VCMD_READ_BIT + 1;
+  localparam VLINE = V_DELAY + ROPE_LAT + LOGIT_LAT + 1;
   localparam VTAP = V_DELAY - 1;
-  localparam VTAP_ROPE = V_DELAY + ROPE_LAT - 1;
+  localparam VTAP_ROPE = VTAP + ROPE_LAT;
+  localparam VTAP_LOGIT = VTAP + LOGIT_LAT;
+  localparam VTAP_BOTH = VTAP + ROPE_LAT + LOGIT_LAT;
 
   reg [VCMD_W-1:0] vline_q[0:VLINE-1];
   wire [VCMD_W-1:0] vcmd_in = {
@@ -672,34 +676,38 @@ module hh_kvf #(
   end
 
   // The whole line must be empty, because a command past the short tap would
-  // still meet the tap of a following RoPE pass.
+  // still meet a longer tap of the following pass.
   always @(*) begin
     vline_busy = 1'b0;
     for (i = 0; i < VLINE; i = i + 1) begin
-      vline_busy = vline_busy || vline_q[i][VC_READ_BIT] || vline_q[i][VC_CLEAR_BIT];
+      vline_busy = vline_busy || vline_q[i][VCMD_READ_BIT] || vline_q[i][VCMD_CLEAR_BIT];
     end
   end
 
   reg [VCMD_W-1:0] vcmd;
   always @(*) begin
     case ({
-      rope_pass, two_chunks
+      rope_pass, logit_pass, two_chunks
     })
-      2'b00:   vcmd = vline_q[VTAP];
-      2'b01:   vcmd = vline_q[VTAP+1];
-      2'b10:   vcmd = vline_q[VTAP_ROPE];
-      default: vcmd = vline_q[VTAP_ROPE+1];
+      3'b000:  vcmd = vline_q[VTAP];
+      3'b001:  vcmd = vline_q[VTAP+1];
+      3'b010:  vcmd = vline_q[VTAP_LOGIT];
+      3'b011:  vcmd = vline_q[VTAP_LOGIT+1];
+      3'b100:  vcmd = vline_q[VTAP_ROPE];
+      3'b101:  vcmd = vline_q[VTAP_ROPE+1];
+      3'b110:  vcmd = vline_q[VTAP_BOTH];
+      default: vcmd = vline_q[VTAP_BOTH+1];
     endcase
   end
-  wire vcmd_read = vcmd[VC_READ_BIT];
-  wire vcmd_clear = vcmd[VC_CLEAR_BIT];
-  wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[VC_ADDR_LSB+:ROB_ADDR_W];
-  wire [LOP_W-1:0] vcmd_op = vcmd[VC_OP_LSB+:LOP_W];
-  wire [CMD_PART_W-1:0] vcmd_part = vcmd[VC_PART_LSB+:CMD_PART_W];
-  wire vcmd_chunk = vcmd[VC_CHUNK_BIT];
-  wire vcmd_last = vcmd[VC_LAST_BIT];
-  wire vcmd_block = vcmd[VC_BLOCK_BIT];
-  wire [SWORD_W-1:0] vcmd_scale = vcmd[0+:SWORD_W];
+  wire vcmd_read = vcmd[VCMD_READ_BIT];
+  wire vcmd_clear = vcmd[VCMD_CLEAR_BIT];
+  wire [ROB_ADDR_W-1:0] vcmd_addr = vcmd[VCMD_ADDR_LSB+:ROB_ADDR_W];
+  wire [LOP_W-1:0] vcmd_op = vcmd[VCMD_OP_LSB+:LOP_W];
+  wire [CMD_PART_W-1:0] vcmd_part = vcmd[VCMD_PART_LSB+:CMD_PART_W];
+  wire vcmd_chunk = vcmd[VCMD_CHUNK_BIT];
+  wire vcmd_last = vcmd[VCMD_LAST_BIT];
+  wire vcmd_block = vcmd[VCMD_BLOCK_BIT];
+  wire [SWORD_W-1:0] vcmd_scale = vcmd[VCMD_SCALE_LSB+:SWORD_W];
 
   assign v_rd_en    = vcmd_read;
   assign v_rd_addr  = vcmd_addr;

@@ -36,26 +36,16 @@ module hh_kvf_gate #(
     cmd_vscale,
     two_chunks,
     rope_pass,
+    logit_pass,
     job_end_valid,
     job_end_tag
 );
 
   `include "hh_defs.vh"
   `include "hh_stream.vh"
+  `include "hh_kvf_item.vh"
+  `include "hh_kvf_cmd.vh"
 
-  localparam ROB_ADDR_W = 9;
-  localparam I_KIND_LSB = 0;
-  localparam I_TAG_LSB = I_KIND_LSB + KIND_W;
-  localparam I_TFIRST_LSB = I_TAG_LSB + TAG_W;
-  localparam I_TLAST_LSB = I_TFIRST_LSB + TOFF_W;
-  localparam I_ROB_LSB = I_TLAST_LSB + TOFF_W;
-  localparam I_KPOS_LSB = I_ROB_LSB + ROB_ADDR_W;
-  localparam ITEM_W = I_KPOS_LSB + POS_W;
-  localparam I_DTYPE_LSB = I_KPOS_LSB;
-  localparam I_HD_LSB = I_DTYPE_LSB + DTYPE_W;
-  localparam I_SMODE_LSB = I_HD_LSB + HD_W;
-  localparam I_ROPE_BIT = I_SMODE_LSB + SMODE_W;
-  localparam I_BFMT_LSB = I_ROPE_BIT + 1;
   localparam SBEAT_W = M_DATA_W;
   localparam SWORD_W = BSCALE_W;  // scale word of one chunk
   localparam SWORD_HALF_W = SWORD_W / 2;  // 4 scale bytes
@@ -64,18 +54,6 @@ module hh_kvf_gate #(
   localparam SB_LOG2_W = 3;  // scale bytes per token, log2, 1 to 4
   localparam SB_MASK_W = M_BEAT_LOG2 - 1;  // token within a scale beat, 16 at most
   localparam CW_LOG2_W = 2;  // scale bytes per chunk, log2, 1 to 3
-
-  // LANE OPERATIONS
-  localparam LOP_W = 3;
-  localparam CMD_PART_W = 2;  // quarter or half of a beat
-  localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;  // emit the beat as the low half
-  localparam [LOP_W-1:0] LOP_STORE = 3'd1;  // keep the beat as a low half
-  localparam [LOP_W-1:0] LOP_PAIR = 3'd2;  // emit the beat above the kept half
-  localparam [LOP_W-1:0] LOP_HOLD = 3'd3;  // keep a pair for the next flush
-  localparam [LOP_W-1:0] LOP_FLUSH = 3'd4;  // emit the kept pair, keep the beat
-  localparam [LOP_W-1:0] LOP_HALF = 3'd5;  // emit one 64-byte key of the beat
-  localparam [LOP_W-1:0] LOP_NIB_QUARTER = 3'd6;  // emit 32 bytes of FP4 codes
-  localparam [LOP_W-1:0] LOP_NIB_HALF = 3'd7;  // emit 64 bytes of FP4 codes
 
   // KEY LAYOUTS
   localparam LAYOUT_W = 3;
@@ -123,6 +101,7 @@ module hh_kvf_gate #(
   output [SWORD_W-1:0] cmd_vscale;
   output two_chunks;
   output rope_pass;
+  output logit_pass;
   output job_end_valid;
   output [TAG_W-1:0] job_end_tag;
 
@@ -137,6 +116,7 @@ module hh_kvf_gate #(
   wire [HD_W-1:0] head_hd = item[I_HD_LSB+:HD_W];
   wire [SMODE_W-1:0] head_smode = item[I_SMODE_LSB+:SMODE_W];
   wire head_rope = item[I_ROPE_BIT];
+  wire head_logit = item[I_LOGIT_BIT];
   wire [BFMT_W-1:0] head_bfmt = item[I_BFMT_LSB+:BFMT_W];
 
   // PASS MODE
@@ -147,6 +127,7 @@ module hh_kvf_gate #(
   reg [SB_MASK_W-1:0] sb_mask_q;  // tokens per scale beat minus one
   reg [CW_LOG2_W-1:0] cw_log2_q;
   reg rope_q;
+  reg logit_q;
   reg [LAYOUT_W-1:0] head_layout;
   reg [SB_LOG2_W-1:0] head_sb_log2;
 
@@ -204,6 +185,7 @@ module hh_kvf_gate #(
   assign two_chunks = (layout_q == LAYOUT_DUAL) || (layout_q == LAYOUT_QUAD)
       || (layout_q == LAYOUT_FP4_SPLIT);
   assign rope_pass = rope_q;
+  assign logit_pass = logit_q;
 
   // GATE STATE
   reg [2:0] credit_q;
@@ -244,7 +226,7 @@ module hh_kvf_gate #(
   // The release pulse opens the gate in its own cycle, one earlier than the wait flag.
   wire released = !wait_release_q || out_release;
   // A pass starts only with no V command in flight because it may change the V delay.
-  // Its keys then reach hh_score by their own path through hh_rope, and the datapath
+  // Its keys then take their own paths through hh_rope and hh_logit, and the datapath
   // is empty because the previous END waited for its release.
   wire start_go = idle && item_valid && (head_kind == KIND_START) && (credit_q != 3'd0)
       && released && !vline_busy;
@@ -380,6 +362,7 @@ module hh_kvf_gate #(
       sb_mask_q      <= 4'd7;
       cw_log2_q      <= 2'd2;
       rope_q         <= 1'b0;
+      logit_q        <= 1'b0;
       credit_q       <= 3'd0;
       wait_release_q <= 1'b0;
       page_active_q  <= 1'b0;
@@ -398,6 +381,7 @@ module hh_kvf_gate #(
         sb_mask_q     <= {SB_MASK_W{1'b1}} >> (head_sb_log2 - 3'd1);
         cw_log2_q     <= head_cw_log2;
         rope_q        <= head_rope;
+        logit_q       <= head_logit;
       end
       case ({
         deq_q_loaded, start_go

@@ -28,6 +28,7 @@ module hh_kvf_lane #(
 );
 
   `include "hh_defs.vh"
+  `include "hh_kvf_cmd.vh"
 
   localparam CHUNK_W = DOT_WIDTH * 16;
   localparam FULL_W = 2 * KV_DATA_W;  // chunk of 128 elements, reduced builds keep its low bits
@@ -36,16 +37,6 @@ module hh_kvf_lane #(
   localparam NIB_W = 4;
   localparam ELEM_W = 16;  // chunk bits per element
   localparam SWORD_W = BSCALE_W;
-  localparam LOP_W = 3;
-  localparam CMD_PART_W = 2;  // quarter or half of a beat
-  localparam [LOP_W-1:0] LOP_SINGLE = 3'd0;
-  localparam [LOP_W-1:0] LOP_STORE = 3'd1;
-  localparam [LOP_W-1:0] LOP_PAIR = 3'd2;
-  localparam [LOP_W-1:0] LOP_HOLD = 3'd3;
-  localparam [LOP_W-1:0] LOP_FLUSH = 3'd4;
-  localparam [LOP_W-1:0] LOP_HALF = 3'd5;
-  localparam [LOP_W-1:0] LOP_NIB_QUARTER = 3'd6;
-  localparam [LOP_W-1:0] LOP_NIB_HALF = 3'd7;
 
   input clk;
   input rst_n;
@@ -72,16 +63,16 @@ module hh_kvf_lane #(
   output [SWORD_W-1:0] out_bscale;
 
   // SIDE-BAND FIELDS
-  localparam SD_SCALE_LSB = 0;
-  localparam SD_BLOCK_BIT = SD_SCALE_LSB + SWORD_W;
-  localparam SD_LAST_BIT = SD_BLOCK_BIT + 1;
-  localparam SD_CHUNK_BIT = SD_LAST_BIT + 1;
-  localparam SD_PART_LSB = SD_CHUNK_BIT + 1;
-  localparam SD_OP_LSB = SD_PART_LSB + CMD_PART_W;
-  localparam SD_POS_LSB = SD_OP_LSB + LOP_W;
-  localparam SD_TAG_LSB = SD_POS_LSB + POS_W;
-  localparam SD_KIND_LSB = SD_TAG_LSB + TAG_W;
-  localparam SIDE_W = SD_KIND_LSB + KIND_W;
+  localparam SIDE_SCALE_LSB = 0;
+  localparam SIDE_BLOCK_BIT = SIDE_SCALE_LSB + SWORD_W;
+  localparam SIDE_LAST_BIT = SIDE_BLOCK_BIT + 1;
+  localparam SIDE_CHUNK_BIT = SIDE_LAST_BIT + 1;
+  localparam SIDE_PART_LSB = SIDE_CHUNK_BIT + 1;
+  localparam SIDE_OP_LSB = SIDE_PART_LSB + CMD_PART_W;
+  localparam SIDE_POS_LSB = SIDE_OP_LSB + LOP_W;
+  localparam SIDE_TAG_LSB = SIDE_POS_LSB + POS_W;
+  localparam SIDE_KIND_LSB = SIDE_TAG_LSB + TAG_W;
+  localparam SIDE_W = SIDE_KIND_LSB + KIND_W;
 
   // COMMAND DELAY
   // Read data lags the command by two registers (macro, then bank select).
@@ -113,15 +104,15 @@ module hh_kvf_lane #(
     side_s2 <= side_s1;
   end
 
-  wire [SWORD_W-1:0] scale_s2 = side_s2[SD_SCALE_LSB+:SWORD_W];
-  wire block_s2 = side_s2[SD_BLOCK_BIT];
-  wire last_s2 = side_s2[SD_LAST_BIT];
-  wire chunk_s2 = side_s2[SD_CHUNK_BIT];
-  wire [CMD_PART_W-1:0] part_s2 = side_s2[SD_PART_LSB+:CMD_PART_W];
-  wire [LOP_W-1:0] op_s2 = side_s2[SD_OP_LSB+:LOP_W];
-  wire [POS_W-1:0] pos_s2 = side_s2[SD_POS_LSB+:POS_W];
-  wire [TAG_W-1:0] tag_s2 = side_s2[SD_TAG_LSB+:TAG_W];
-  wire [KIND_W-1:0] kind_s2 = side_s2[SD_KIND_LSB+:KIND_W];
+  wire [SWORD_W-1:0] scale_s2 = side_s2[SIDE_SCALE_LSB+:SWORD_W];
+  wire block_s2 = side_s2[SIDE_BLOCK_BIT];
+  wire last_s2 = side_s2[SIDE_LAST_BIT];
+  wire chunk_s2 = side_s2[SIDE_CHUNK_BIT];
+  wire [CMD_PART_W-1:0] part_s2 = side_s2[SIDE_PART_LSB+:CMD_PART_W];
+  wire [LOP_W-1:0] op_s2 = side_s2[SIDE_OP_LSB+:LOP_W];
+  wire [POS_W-1:0] pos_s2 = side_s2[SIDE_POS_LSB+:POS_W];
+  wire [TAG_W-1:0] tag_s2 = side_s2[SIDE_TAG_LSB+:TAG_W];
+  wire [KIND_W-1:0] kind_s2 = side_s2[SIDE_KIND_LSB+:KIND_W];
 
   // FP4 CODES
   // Each 4-bit code of the selected bytes takes the low bits of its 16-bit element.

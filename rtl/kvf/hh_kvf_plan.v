@@ -30,9 +30,9 @@ module hh_kvf_plan #(
 
   `include "hh_defs.vh"
   `include "hh_stream.vh"
+  `include "hh_kvf_item.vh"
 
   // ROB AND RECORD LAYOUTS
-  localparam ROB_ADDR_W = 9;
   localparam ROB_CNT_W = ROB_ADDR_W + 1;
   localparam ROB_FREE_W = 5;
   localparam BLEN_W = 5;
@@ -45,20 +45,20 @@ module hh_kvf_plan #(
   localparam SRING_CNT_W = SRING_ADDR_W + 1;
   localparam SBEAT_IDX_W = KVH_W + SRUN_N_W;  // scale beat within a page
   localparam PAGE_STRIDE_LOG2 = 12;  // page strides are multiples of 4 KB
-  localparam I_KIND_LSB = 0;
-  localparam I_TAG_LSB = I_KIND_LSB + KIND_W;
-  localparam I_TFIRST_LSB = I_TAG_LSB + TAG_W;
-  localparam I_TLAST_LSB = I_TFIRST_LSB + TOFF_W;
-  localparam I_ROB_LSB = I_TLAST_LSB + TOFF_W;
-  localparam I_KPOS_LSB = I_ROB_LSB + ROB_ADDR_W;  // START items carry the pass mode here
-  localparam ITEM_W = I_KPOS_LSB + POS_W;
   localparam S_TAG_LSB = 0;
   localparam S_N_LSB = S_TAG_LSB + TAG_W;
   localparam S_RING_LSB = S_N_LSB + SRUN_N_W;
   localparam S_OFFSET_LSB = S_RING_LSB + SRING_ADDR_W;
   localparam SREQ_W = S_OFFSET_LSB + ADDR_W;
-  localparam ITEM_MODE_W = DTYPE_W + HD_W + SMODE_W + 1 + BFMT_W;  // RoPE bit, block format
-  localparam MODE_W = ITEM_MODE_W + PS_W + KVH_W;
+  localparam MODE_DTYPE_LSB = I_DTYPE_LSB - I_MODE_LSB;  // mode fields as in a START item
+  localparam MODE_HD_LSB = I_HD_LSB - I_MODE_LSB;
+  localparam MODE_SMODE_LSB = I_SMODE_LSB - I_MODE_LSB;
+  localparam MODE_ROPE_BIT = I_ROPE_BIT - I_MODE_LSB;
+  localparam MODE_BFMT_LSB = I_BFMT_LSB - I_MODE_LSB;
+  localparam MODE_LOGIT_BIT = I_LOGIT_BIT - I_MODE_LSB;
+  localparam MODE_PS_LSB = I_MODE_W;
+  localparam MODE_KVH_LSB = MODE_PS_LSB + PS_W;
+  localparam MODE_W = MODE_KVH_LSB + KVH_W;
   localparam PACE_W = 7;
   localparam [PACE_W-1:0] PACE_CAP = 7'd64;  // beats that may leave back to back
 
@@ -127,22 +127,24 @@ module hh_kvf_plan #(
 
   // PASS MODE
   reg [MODE_W-1:0] mode_q;
-  wire [MODE_W-1:0] rec_mode = {
-    seq_kvf_rec[R_KVH_LSB+:KVH_W],
-    seq_kvf_rec[R_PS_LSB+:PS_W],
-    seq_kvf_rec[R_BFMT_LSB+:BFMT_W],
-    seq_kvf_rec[R_RMODE_LSB+:RMODE_W] != RMODE_NONE,
-    seq_kvf_rec[R_SMODE_LSB+:SMODE_W],
-    seq_kvf_rec[R_HD_LSB+:HD_W],
-    seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W]
-  };
+  wire rec_tree_alibi = seq_kvf_rec[R_TREE_BIT] && seq_kvf_rec[R_ALIBI_BIT];
+  wire [MODE_W-1:0] rec_mode;
+  assign rec_mode[MODE_DTYPE_LSB+:DTYPE_W] = seq_kvf_rec[R_DTYPE_LSB+:DTYPE_W];
+  assign rec_mode[MODE_HD_LSB+:HD_W] = seq_kvf_rec[R_HD_LSB+:HD_W];
+  assign rec_mode[MODE_SMODE_LSB+:SMODE_W] = seq_kvf_rec[R_SMODE_LSB+:SMODE_W];
+  assign rec_mode[MODE_ROPE_BIT] = (seq_kvf_rec[R_RMODE_LSB+:RMODE_W] != RMODE_NONE)
+      || rec_tree_alibi;
+  assign rec_mode[MODE_BFMT_LSB+:BFMT_W] = seq_kvf_rec[R_BFMT_LSB+:BFMT_W];
+  assign rec_mode[MODE_LOGIT_BIT] = seq_kvf_rec[R_SOFTCAP_BIT] || seq_kvf_rec[R_ALIBI_BIT];
+  assign rec_mode[MODE_PS_LSB+:PS_W] = seq_kvf_rec[R_PS_LSB+:PS_W];
+  assign rec_mode[MODE_KVH_LSB+:KVH_W] = seq_kvf_rec[R_KVH_LSB+:KVH_W];
 
   // PIPELINE CONTROL
   wire advance;
-  reg s1_valid_q;
-  reg s2_valid_q;
-  reg s3_valid_q;
-  reg s4_valid_q;
+  reg  s1_valid_q;
+  reg  s2_valid_q;
+  reg  s3_valid_q;
+  reg  s4_valid_q;
 
   wire page_take = page_valid && page_ready;
   wire page_drop = pg_data && abort_vec[pg_tag];
@@ -192,12 +194,12 @@ module hh_kvf_plan #(
   end
 
   // SLICE GEOMETRY
-  wire [DTYPE_W-1:0] dtype_s1 = mode_s1[0+:DTYPE_W];
-  wire [HD_W-1:0] hd_s1 = mode_s1[DTYPE_W+:HD_W];
-  wire [BFMT_W-1:0] bfmt_s1 = mode_s1[DTYPE_W+HD_W+SMODE_W+1+:BFMT_W];
+  wire [DTYPE_W-1:0] dtype_s1 = mode_s1[MODE_DTYPE_LSB+:DTYPE_W];
+  wire [HD_W-1:0] hd_s1 = mode_s1[MODE_HD_LSB+:HD_W];
+  wire [BFMT_W-1:0] bfmt_s1 = mode_s1[MODE_BFMT_LSB+:BFMT_W];
   wire fp4_s1 = (dtype_s1 == DTYPE_FP4);
-  wire [PS_W-1:0] ps_s1 = mode_s1[ITEM_MODE_W+:PS_W];
-  wire [KVH_W-1:0] kvh_s1 = mode_s1[ITEM_MODE_W+PS_W+:KVH_W];
+  wire [PS_W-1:0] ps_s1 = mode_s1[MODE_PS_LSB+:PS_W];
+  wire [KVH_W-1:0] kvh_s1 = mode_s1[MODE_KVH_LSB+:KVH_W];
 
   // A token is 2^(6 + hd + bf16 - fp4) bytes and a beat 2^7 bytes.
   wire [3:0] token_log2_s1 = 4'd6 + {2'b00, hd_s1} + {3'b000, dtype_s1 == DTYPE_BF16}
@@ -278,7 +280,7 @@ module hh_kvf_plan #(
   );
 
   // STAGES 2 AND 3
-  localparam CARRY_W = KIND_W + TAG_W + 2 * TOFF_W + POS_W + ITEM_MODE_W + 2 * BEAT_IDX_W + ADDR_W
+  localparam CARRY_W = KIND_W + TAG_W + 2 * TOFF_W + POS_W + I_MODE_W + 2 * BEAT_IDX_W + ADDR_W
       + SBEAT_IDX_W + SRUN_N_W;
 
   wire [CARRY_W-1:0] carry_s1 = {
@@ -287,7 +289,7 @@ module hh_kvf_plan #(
     tfirst_s1,
     tlast_s1,
     kpos_s1,
-    mode_s1[0+:ITEM_MODE_W],
+    mode_s1[0+:I_MODE_W],
     beat_first,
     beat_last,
     kvh_offset,
@@ -345,13 +347,12 @@ module hh_kvf_plan #(
   wire [SRUN_N_W-1:0] scale_n_s4 = carry_s4[0+:SRUN_N_W];
   wire [BEAT_IDX_W-1:0] beat_last_s4 = carry_s4[SRUN_N_W+:BEAT_IDX_W];
   wire [BEAT_IDX_W-1:0] beat_first_s4 = carry_s4[SRUN_N_W+BEAT_IDX_W+:BEAT_IDX_W];
-  wire [ITEM_MODE_W-1:0] mode_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+:ITEM_MODE_W];
-  wire [POS_W-1:0] kpos_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+:POS_W];
-  wire [TOFF_W-1:0] tlast_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+:TOFF_W];
-  wire [TOFF_W-1:0] tfirst_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+TOFF_W+:TOFF_W];
-  wire [TAG_W-1:0] tag_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+:TAG_W];
-  wire [KIND_W-1:0] kind_s4 =
-      carry_s4[SRUN_N_W+2*BEAT_IDX_W+ITEM_MODE_W+POS_W+2*TOFF_W+TAG_W+:KIND_W];
+  wire [I_MODE_W-1:0] mode_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+:I_MODE_W];
+  wire [POS_W-1:0] kpos_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+I_MODE_W+:POS_W];
+  wire [TOFF_W-1:0] tlast_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+I_MODE_W+POS_W+:TOFF_W];
+  wire [TOFF_W-1:0] tfirst_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+I_MODE_W+POS_W+TOFF_W+:TOFF_W];
+  wire [TAG_W-1:0] tag_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+I_MODE_W+POS_W+2*TOFF_W+:TAG_W];
+  wire [KIND_W-1:0] kind_s4 = carry_s4[SRUN_N_W+2*BEAT_IDX_W+I_MODE_W+POS_W+2*TOFF_W+TAG_W+:KIND_W];
 
   // STAGE 5: EMIT
   // The first burst of a page goes out with its item and scale request so that all
@@ -363,7 +364,7 @@ module hh_kvf_plan #(
   reg [TOFF_W-1:0] tfirst_s5;
   reg [TOFF_W-1:0] tlast_s5;
   reg [POS_W-1:0] kpos_s5;
-  reg [ITEM_MODE_W-1:0] mode_s5;
+  reg [I_MODE_W-1:0] mode_s5;
   reg [BEAT_IDX_W-1:0] beat_s5;
   reg [BEAT_IDX_W-1:0] beat_last_s5;
   reg [ADDR_W-1:0] slice_base_s5;
@@ -377,8 +378,8 @@ module hh_kvf_plan #(
   reg [SRING_CNT_W-1:0] sring_used_v_q;
 
   wire s5_data = (kind_s5 == KIND_DATA);
-  wire s5_ring_scales = (mode_s5[0+:DTYPE_W] == DTYPE_FP4)
-      || (mode_s5[DTYPE_W+HD_W+:SMODE_W] == SMODE_TOKEN);
+  wire s5_ring_scales = (mode_s5[MODE_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
+      || (mode_s5[MODE_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
 
   // BURST SPLIT AT 4 KB
   wire [BEAT_IDX_W-1:0] burst_end_4k = beat_s5 | {{(BEAT_IDX_W - BLEN_W) {1'b0}}, {BLEN_W{1'b1}}};
@@ -419,14 +420,12 @@ module hh_kvf_plan #(
   assign burst = {burst_offset, rob_alloc_q, burst_len, tag_s5};
 
   assign item_push = s5_go && s5_need_item;
-  assign item = {
-    (s5_data ? kpos_s5 : {{(POS_W - ITEM_MODE_W) {1'b0}}, mode_s5}),
-    rob_alloc_q,
-    tlast_s5,
-    tfirst_s5,
-    tag_s5,
-    kind_s5
-  };
+  assign item[I_KIND_LSB+:KIND_W] = kind_s5;
+  assign item[I_TAG_LSB+:TAG_W] = tag_s5;
+  assign item[I_TFIRST_LSB+:TOFF_W] = tfirst_s5;
+  assign item[I_TLAST_LSB+:TOFF_W] = tlast_s5;
+  assign item[I_ROB_LSB+:ROB_ADDR_W] = rob_alloc_q;
+  assign item[I_KPOS_LSB+:POS_W] = s5_data ? kpos_s5 : {{(POS_W - I_MODE_W) {1'b0}}, mode_s5};
 
   assign sreq_push = s5_go && s5_need_sreq;
   assign sreq = {scale_offset_s5, sring_alloc_q, scale_n_s5, tag_s5};
@@ -437,7 +436,7 @@ module hh_kvf_plan #(
       s5_first_q <= 1'b0;
       kind_s5    <= KIND_DATA;
       tag_s5     <= {TAG_W{1'b0}};
-      mode_s5    <= {ITEM_MODE_W{1'b0}};
+      mode_s5    <= {I_MODE_W{1'b0}};
       beat_s5    <= {BEAT_IDX_W{1'b0}};
     end else if (advance) begin
       s5_valid_q <= s4_valid_q;

@@ -6,7 +6,9 @@ module tb;
   localparam int NUM_ROWS = 8;
   localparam int DOT_WIDTH = 128;
   localparam int CHUNK_W = DOT_WIDTH * 16;
-  localparam int V_DELAY = 25;
+  localparam int V_DELAY = 25;  // hh_pipe.vh
+  localparam int ROPE_LAT = 12;
+  localparam int LOGIT_LAT = 12;
 
   // FIELD POSITIONS (hh_stream.vh)
   localparam int KIND_DATA = 0;
@@ -26,8 +28,12 @@ module tb;
   localparam int R_HD_LSB = 9;
   localparam int R_PS_LSB = 11;
   localparam int R_KVH_LSB = 21;
+  localparam int R_TREE_BIT = 715;
+  localparam int R_RMODE_LSB = 853;
   localparam int R_BFMT_LSB = 905;
-  localparam int REC_W = 907;
+  localparam int R_SOFTCAP_BIT = 907;
+  localparam int R_ALIBI_BIT = 908;
+  localparam int REC_W = 981;
 
   // CACHE LAYOUT CODES
   localparam int DTYPE_BF16 = 0;
@@ -268,6 +274,10 @@ module tb;
     int kvh;
     int tag;
     int job;
+    int rmode;
+    bit tree;
+    bit softcap;
+    bit alibi;
   } pass_t;
 
   typedef struct {
@@ -342,9 +352,25 @@ module tb;
     return p.hd == 2;
   endfunction
 
+  // A pass's keys take the long path of hh_rope with RoPE and in a tree with
+  // ALiBi, and its scores the long path of hh_logit with soft cap or ALiBi. Each
+  // long path adds its latency to the V delay.
+  function automatic bit rope_long(pass_t p);
+    return (p.rmode != 0) || (p.tree && p.alibi);
+  endfunction
+
+  function automatic bit logit_long(pass_t p);
+    return p.softcap || p.alibi;
+  endfunction
+
+  function automatic int v_delay(pass_t p);
+    return V_DELAY + (rope_long(p) ? ROPE_LAT : 0) + (logit_long(p) ? LOGIT_LAT : 0);
+  endfunction
+
   // One pass over keys first to last of the sequence.
   task automatic add_pass(int job, int dtype, int hd, int ps, int smode, int first, int last,
-                          int bfmt = 0);
+                          int bfmt = 0, int rmode = 0, bit tree = 1'b0, bit softcap = 1'b0,
+                          bit alibi = 1'b0);
     pass_t p;
     item_t it;
     key_t k;
@@ -357,6 +383,10 @@ module tb;
     p.bfmt = (dtype == DTYPE_FP4) ? bfmt : 0;
     p.tag = job_tag[job];
     p.job = job;
+    p.rmode = rmode;
+    p.tree = tree;
+    p.softcap = softcap;
+    p.alibi = alibi;
     max_kvh = PAGE_STRIDE / slice_bytes(p) - 1;
     if (scale_bytes(p) != 0 && (SCALE_STRIDE / (size * scale_bytes(p)) - 1) < max_kvh) begin
       max_kvh = SCALE_STRIDE / (size * scale_bytes(p)) - 1;
@@ -560,6 +590,10 @@ module tb;
       seq_kvf_rec[R_PS_LSB+:2] = passes[rec_next].ps;
       seq_kvf_rec[R_KVH_LSB+:6] = passes[rec_next].kvh;
       seq_kvf_rec[R_BFMT_LSB+:2] = passes[rec_next].bfmt;
+      seq_kvf_rec[R_RMODE_LSB+:2] = passes[rec_next].rmode;
+      seq_kvf_rec[R_TREE_BIT] = passes[rec_next].tree;
+      seq_kvf_rec[R_SOFTCAP_BIT] = passes[rec_next].softcap;
+      seq_kvf_rec[R_ALIBI_BIT] = passes[rec_next].alibi;
     end
   end
 
@@ -945,6 +979,8 @@ module tb;
   // OUTPUT CHECK
   int exp_next = 0;
   int keys_out = 0;
+  int path_keys[4] = '{0, 0, 0, 0};  // by long paths of hh_rope and hh_logit
+  int tree_alibi_keys = 0;  // on the long path of hh_rope through ALiBi alone
   int chunk_next = 0;
   longint unsigned last_key_cycle = 0;
   longint unsigned release_due[$];
@@ -1007,7 +1043,7 @@ module tb;
           if (kvf_k_last) begin
             for (int c = 0; c <= (key_two_chunks(p) ? 1 : 0); c++) begin
               vexp_t ve;
-              ve.due = cycle + V_DELAY + c;
+              ve.due = cycle + v_delay(p) + c;
               ve.chunk = c;
               ve.data = expect_chunk(VPOOL_BASE, p, e.page, e.token, c);
               ve.scale = expect_scale(VSCALE_BASE, p, e.page, e.token);
@@ -1018,6 +1054,8 @@ module tb;
             chunk_next = 0;
             exp_next++;
             keys_out++;
+            path_keys[2*rope_long(p)+logit_long(p)]++;
+            if (p.tree && p.alibi && p.rmode == 0) tree_alibi_keys++;
             job_keys_out[e.job]++;
             last_key_cycle = cycle;
           end else begin
@@ -1287,6 +1325,31 @@ module tb;
     end
   endtask
 
+  // Passes on every combination of RoPE, tree, soft cap and ALiBi, twice each in
+  // random order and cache layouts, so that the V delay changes at most pass
+  // boundaries, and at one with a key of two chunks.
+  task automatic build_paths();
+    int j;
+    int paths[$];
+    for (int n = 0; n < 32; n++) paths.push_back(n % 16);
+    paths.shuffle();
+    for (int n = 0; n < 32; n++) begin
+      bit [3:0] code = paths[n];
+      int dtype = $urandom_range(0, 3);
+      int ps = $urandom_range(0, 2);
+      int size = 16 << ps;
+      int first = $urandom_range(0, size);
+      int last = first + $urandom_range(0, 2 * size);
+      int smode = (dtype == DTYPE_BF16) ? SMODE_NONE : $urandom_range(SMODE_HEAD, SMODE_TOKEN);
+      int rmode = code[0] ? $urandom_range(1, 2) : 0;
+      if (dtype == DTYPE_FP4) smode = $urandom_range(SMODE_NONE, SMODE_HEAD);
+      if (n % 8 == 0) j = new_job(-1, -1);
+      add_pass(j, dtype, $urandom_range(0, 2), ps, smode, first, last, $urandom_range(0, 1), rmode,
+               code[1], code[2], code[3]);
+      if (n % 8 == 7) end_job(j);
+    end
+  endtask
+
   task automatic build_errors();
     int j;
     for (int port = 0; port < 4; port++) begin
@@ -1364,6 +1427,7 @@ module tb;
         start_stress();
       end
       "reset": build_layouts();
+      "paths": build_paths();
       "errors": begin
         early_release = 1'b1;
         lat_min = 50;
@@ -1444,6 +1508,15 @@ module tb;
       fail("no bank collision on a port");
     end
     if (test_name == "reset" && resets_done != 1) fail("reset was not applied");
+    if (test_name == "paths") begin
+      $display("keys on the long paths of none, hh_logit, hh_rope and both: %0d %0d %0d %0d",
+               path_keys[0], path_keys[1], path_keys[2], path_keys[3]);
+      $display("keys on the long path of hh_rope by ALiBi in a tree: %0d", tree_alibi_keys);
+      if (path_keys[0] == 0 || path_keys[1] == 0 || path_keys[2] == 0 || path_keys[3] == 0
+          || tree_alibi_keys == 0) begin
+        fail("a V delay was not taken");
+      end
+    end
     if (test_name == "collide" && (rready_low[0] == 0 || rready_low[1] == 0)) begin
       fail("the write queue never filled");
     end
