@@ -148,10 +148,11 @@ Decisions it forced
   ``AHEAD_BEATS``) the checker finds a span whose V beat of the previous round
   is still unread. The span counts as resident, it is handed back and reserved
   again, and the late V beat of the round in between returns into a slot that
-  a newer burst owns. In ``hh_kvf`` at most ``V_DELAY`` + ``ROPE_LAT`` + 2 K
-  reads (39, in a RoPE pass) are ahead of the V line and a slot is handed
-  back at least 448 reads after it was read, so the shipped sizes hold this
-  with room. ``hh_kvf_slot_chk`` checks the rule for the RoPE lag when it is
+  a newer burst owns. In ``hh_kvf`` at most ``V_DELAY`` + ``ROPE_LAT`` +
+  ``LOGIT_LAT`` + 2 K reads (51, in a RoPE or tree-ALiBi pass with a soft cap
+  or ALiBi) are ahead of the V line and a slot is handed back at least 448
+  reads after it was read, so the shipped sizes hold this with room.
+  ``hh_kvf_slot_chk`` checks the rule for the longest lag when it is
   elaborated, and checks at every hand-back that both beats of the slot's
   newest reservation are in.
 - A full write queue never stalls the gate for good, because a queued beat
