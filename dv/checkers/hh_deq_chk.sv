@@ -1,4 +1,4 @@
-// Bound assertions of hh_deq: latencies, query-load protocol, tree-mask loads and bank credits.
+// Bound assertions of hh_deq: latencies, query, tree-mask and logit loads, and bank credits.
 module hh_deq_chk #(
     parameter int NUM_ROWS = 8,
     parameter int CHUNK_W  = 2304  // decoded elements of a chunk
@@ -13,6 +13,7 @@ module hh_deq_chk #(
     input logic [           47:0] deq_m_araddr,
     input logic [            7:0] deq_m_arlen,
     input logic                   mp_deq_rvalid,
+    input logic [          255:0] mp_deq_rdata,
     input logic                   deq_q_we,
     input logic                   deq_q_bank,
     input logic                   deq_q_loaded,
@@ -72,6 +73,7 @@ module hh_deq_chk #(
     input logic [           47:0] deq_rec_raddr,
     input logic                   deq_rope_cfg_we,
     input logic                   deq_rope_cfg_bank,
+    input logic                   deq_rope_cfg_alibi,
     input logic                   deq_rope_f_we,
     input logic                   deq_rope_f_bank,
     input logic [            4:0] deq_rope_f_beat,
@@ -89,7 +91,35 @@ module hh_deq_chk #(
     input logic [NUM_ROWS*64-1:0] deq_tree_bitmap,
     input logic                   deq_tree_done,
     input logic                   deq_tree_done_slot,
-    input logic [            1:0] deq_slot_valid
+    input logic [            1:0] deq_slot_valid,
+    input logic                   deq_issue_cap,
+    input logic                   deq_issue_slope,
+    input logic                   deq_rsp_cap,
+    input logic                   deq_rsp_slope,
+    input logic                   deq_rsp_bank,
+    input logic                   deq_rsp_beat,
+    input logic                   deq_rec_softcap,
+    input logic                   deq_rec_alibi,
+    input logic [           47:0] deq_rec_laddr,
+    input logic [            5:0] deq_rec_kvh,
+    input logic [            3:0] deq_rec_group,
+    input logic [           23:0] deq_rec_qpos,
+    input logic [           23:0] deq_rec_prefix,
+    input logic [ NUM_ROWS*3-1:0] deq_rec_token,
+    input logic                   logit_bank_free,
+    input logic                   deq_logit_cfg_we,
+    input logic                   deq_logit_cfg_bank,
+    input logic                   deq_logit_cfg_softcap,
+    input logic                   deq_logit_cfg_alibi,
+    input logic                   deq_logit_cap_we,
+    input logic                   deq_logit_cap_bank,
+    input logic [           31:0] deq_logit_cap,
+    input logic [   NUM_ROWS-1:0] deq_logit_slope_we,
+    input logic                   deq_logit_slope_bank,
+    input logic [NUM_ROWS*32-1:0] deq_logit_slope,
+    input logic [   NUM_ROWS-1:0] deq_logit_qpos_we,
+    input logic                   deq_logit_qpos_bank,
+    input logic [NUM_ROWS*24-1:0] deq_logit_qpos
 );
 
   `include "hh_defs.vh"
@@ -228,12 +258,14 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) deq_rec_pop |-> seq_deq_rec_valid);
 
   // TREE-MASK AND FREQUENCY BURSTS
-  // The record popped last is the one whose bursts are issued. A RoPE tree pass
-  // reads the words of all N nodes from its record's first word, any other tree
-  // pass one to three beats, and a RoPE pass R / 8 beats of its frequency record.
+  // The record popped last is the one whose bursts are issued. A RoPE or ALiBi
+  // tree pass reads the words of all N nodes from its record's first word, any
+  // other tree pass one to three beats, and a RoPE pass R / 8 beats of its
+  // frequency record.
   logic [47:0] iss_maddr;
   logic [3:0] iss_mlen;
   logic iss_rope;
+  logic iss_alibi;
   logic iss_tree;
   logic [6:0] iss_tsize;
   logic [47:0] iss_raddr;
@@ -244,6 +276,7 @@ module hh_deq_chk #(
       iss_maddr  <= deq_rec_maddr;
       iss_mlen   <= deq_rec_mlen;
       iss_rope   <= (deq_rec_rmode != 2'd0);
+      iss_alibi  <= deq_rec_alibi;
       iss_tree   <= deq_rec_tree;
       iss_tsize  <= deq_rec_tsize;
       iss_raddr  <= deq_rec_raddr;
@@ -258,11 +291,11 @@ module hh_deq_chk #(
 
   a_mask_plain :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deq_issue_mask && !iss_rope |-> (deq_mask_len <= 4'd2));
+    deq_issue_mask && !iss_rope && !iss_alibi |-> (deq_mask_len <= 4'd2));
 
   a_mask_all_nodes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deq_issue_mask && iss_rope |-> (iss_maddr[8:0] == 9'd0) &&
+    deq_issue_mask && (iss_rope || iss_alibi) |-> (iss_maddr[8:0] == 9'd0) &&
       (7'(deq_mask_len) == (iss_tsize + 7'd3) / 7'd4 - 7'd1));
 
   a_freq_burst :
@@ -286,7 +319,11 @@ module hh_deq_chk #(
       deq_rsp_mask
   ) ? ERR_MASK_READ : $past(
       deq_rsp_freq
-  ) ? ERR_ROPE_READ : ERR_Q_READ)));
+  ) ? ERR_ROPE_READ : ($past(
+      deq_rsp_cap
+  ) || $past(
+      deq_rsp_slope
+  )) ? ERR_LOGIT_READ : ERR_Q_READ)));
 
   // TREE-MASK ROWS
   // Pass n uses bank n mod 2, counted at the record pop and at the gate's START.
@@ -371,17 +408,29 @@ module hh_deq_chk #(
   // that loads has written beats 0 to R / 8 - 1 of its frequency record, and on a
   // tree the bitmap beats of all N nodes, by the time it earns its credit.
   typedef struct packed {
+    logic [31:0] index;  // pass count from reset
     logic [1:0] tag;
     logic bank;
     logic rope;
     logic loads;
     logic tree;
+    logic depth;  // RoPE or ALiBi tree pass
     logic [5:0] fbeats;
     logic [4:0] mbeats;
+    logic softcap;
+    logic alibi;
+    logic [47:0] laddr;
+    logic [9:0] q0;  // first query head
+    logic [3:0] group;
+    logic [23:0] qpos;
+    logic [23:0] prefix;
+    logic [NUM_ROWS-1:0] rows;
+    logic [NUM_ROWS*3-1:0] token;
   } load_t;
 
   logic cfg_bank;
   logic cfg_rope[2];
+  logic cfg_depth[2];
   logic [5:0] cfg_fbeats[2];
   logic [4:0] cfg_mbeats[2];
   logic [31:0] f_written[2];
@@ -391,11 +440,22 @@ module hh_deq_chk #(
   load_t load_pop;
 
   always_comb begin
+    load_pop.index = 32'(pops);
     load_pop.tag = deq_rec_tag;
     load_pop.bank = pop_bank;
     load_pop.rope = (deq_rec_rmode != 2'd0);
     load_pop.loads = !deq_rec_empty && (deq_rec_type != 3'd4);
     load_pop.tree = deq_rec_tree;
+    load_pop.depth = deq_rec_tree && ((deq_rec_rmode != 2'd0) || deq_rec_alibi);
+    load_pop.softcap = deq_rec_softcap;
+    load_pop.alibi = deq_rec_alibi;
+    load_pop.laddr = deq_rec_laddr;
+    load_pop.q0 = 10'(deq_rec_kvh * deq_rec_group);
+    load_pop.group = deq_rec_group;
+    load_pop.qpos = deq_rec_qpos;
+    load_pop.prefix = deq_rec_prefix;
+    load_pop.rows = deq_rec_rows;
+    load_pop.token = deq_rec_token;
     load_pop.fbeats = 6'(((64 << deq_rec_hd) >> deq_rec_rdim) / 8);
     load_pop.mbeats = 5'((deq_rec_tsize + 7'd3) / 7'd4);
     load_head = (load_queue.size() != 0) ? load_queue[0] : '0;
@@ -416,6 +476,7 @@ module hh_deq_chk #(
       if (deq_rec_pop) begin
         load_queue.push_back(load_pop);
         cfg_rope[pop_bank]   <= load_pop.rope;
+        cfg_depth[pop_bank]  <= load_pop.depth;
         cfg_fbeats[pop_bank] <= load_pop.fbeats;
         cfg_mbeats[pop_bank] <= load_pop.tree ? load_pop.mbeats : 5'd0;
       end
@@ -427,6 +488,8 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     deq_rec_pop |=> deq_rope_cfg_we && (deq_rope_cfg_bank == $past(
       pop_bank
+  )) && (deq_rope_cfg_alibi == $past(
+      deq_rec_tree && deq_rec_alibi
   )));
 
   a_cfg_order :
@@ -439,15 +502,20 @@ module hh_deq_chk #(
 
   a_map_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deq_rope_map_we |-> cfg_rope[deq_rope_map_bank] && deq_bank_busy[deq_rope_map_bank] &&
+    deq_rope_map_we |-> cfg_depth[deq_rope_map_bank] && deq_bank_busy[deq_rope_map_bank] &&
       (5'(deq_rope_map_beat) < cfg_mbeats[deq_rope_map_bank]));
 
   a_freq_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
     (deq_q_loaded && load_head.rope && load_head.loads && !cmd_abort[load_head.tag] &&
       !faulted[load_head.tag]) |->
-      (f_written[load_head.bank] == ((64'd1 << load_head.fbeats) - 1)) &&
-      (!load_head.tree || (map_written[load_head.bank] == ((32'd1 << load_head.mbeats) - 1))));
+      (f_written[load_head.bank] == ((64'd1 << load_head.fbeats) - 1)));
+
+  a_map_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_q_loaded && load_head.depth && load_head.loads && !cmd_abort[load_head.tag] &&
+      !faulted[load_head.tag]) |->
+      (map_written[load_head.bank] == ((32'd1 << load_head.mbeats) - 1)));
 
   a_loaded_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) deq_q_loaded |-> (load_queue.size() != 0));
@@ -458,6 +526,288 @@ module hh_deq_chk #(
 
   c_freq_error :
   cover property (@(posedge clk) disable iff (!rst_n) deq_fault_valid && (deq_fault_code == ERR_ROPE_READ));
+
+  // LOGIT RECORD BURSTS
+  // A SOFTCAP pass reads beat 0 of its logit record in one burst, and an ALiBi
+  // pass the one or two beats that hold slopes q0 to q0 + G - 1 in another.
+  load_t iss_pass;
+  logic [47:0] slope_addr;
+  logic [7:0] slope_len;
+  int unsigned cap_issued;
+  int unsigned slope_issued;
+
+  always_comb begin
+    slope_addr = iss_pass.laddr + 48'(32 * (1 + int'(iss_pass.q0) / 8));
+    slope_len  = 8'((int'(iss_pass.q0) + int'(iss_pass.group) - 1) / 8 - int'(iss_pass.q0) / 8);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_issued   <= 0;
+      slope_issued <= 0;
+    end else if (deq_rec_pop) begin
+      iss_pass     <= load_pop;
+      cap_issued   <= 0;
+      slope_issued <= 0;
+    end else begin
+      cap_issued   <= cap_issued + deq_issue_cap;
+      slope_issued <= slope_issued + deq_issue_slope;
+    end
+  end
+
+  a_cap_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_issue_cap |=> deq_m_arvalid && iss_pass.softcap && (deq_m_araddr == iss_pass.laddr) &&
+      (deq_m_araddr[11:0] == 12'd0) && (deq_m_arlen == 8'd0));
+
+  a_slope_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_issue_slope |=> deq_m_arvalid && iss_pass.alibi && (deq_m_araddr == slope_addr) &&
+      (deq_m_arlen == slope_len));
+
+  a_cap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_issue_cap |-> (cap_issued == 0));
+
+  a_slope_once :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_issue_slope |-> (slope_issued == 0));
+
+  c_slope_two_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_issue_slope && (slope_len == 8'd1));
+
+  c_logit_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    deq_fault_valid && (deq_fault_code == ERR_LOGIT_READ));
+
+  // LOGIT RECORD BEATS AND ROW BITMAPS, BY BANK
+  logic [31:0] beat_cap[2];
+  logic cap_seen[2];
+  logic [255:0] beat_slope[2][2];
+  logic [1:0] slope_seen[2];
+  logic [63:0] row_bitmap[2][NUM_ROWS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_seen[0]   <= 1'b0;
+      cap_seen[1]   <= 1'b0;
+      slope_seen[0] <= '0;
+      slope_seen[1] <= '0;
+    end else begin
+      if (deq_rec_pop) begin
+        cap_seen[pop_bank]   <= 1'b0;
+        slope_seen[pop_bank] <= '0;
+      end
+      if (mp_deq_rvalid && deq_rsp_cap) begin
+        beat_cap[deq_rsp_bank] <= mp_deq_rdata[31:0];
+        cap_seen[deq_rsp_bank] <= 1'b1;
+      end
+      if (mp_deq_rvalid && deq_rsp_slope) begin
+        beat_slope[deq_rsp_bank][deq_rsp_beat] <= mp_deq_rdata;
+        slope_seen[deq_rsp_bank][deq_rsp_beat] <= 1'b1;
+      end
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if (deq_tree_we[r]) row_bitmap[deq_tree_bank][r] <= deq_tree_bitmap[r*64+:64];
+      end
+    end
+  end
+
+  // LOGIT BANK WRITES
+  // Pass n writes logit bank n mod 2 only after the free pulse of pass n - 2, the
+  // pulses counting passes in order, and all its writes come no later than its
+  // credit. The writer of a bank is the oldest pass without credit that uses it.
+  int unsigned logit_frees;
+  load_t writer[2];
+  logic writer_ok[2];
+  logic [31:0] cfg_pass[2];
+  logic [31:0] cap_pass[2];
+  logic [31:0] slope_pass[2][NUM_ROWS];
+  logic [31:0] qpos_pass[2][NUM_ROWS];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      writer[b] = '0;
+      writer_ok[b] = 1'b0;
+      for (int i = 0; i < load_queue.size(); i++) begin
+        if (!writer_ok[b] && (load_queue[i].bank == 1'(b))) begin
+          writer[b] = load_queue[i];
+          writer_ok[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Two passes without credit never share a bank, so a beat's bank names its pass.
+  a_cap_beat_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mp_deq_rvalid && deq_rsp_cap) |-> writer_ok[deq_rsp_bank] && writer[deq_rsp_bank].softcap);
+
+  a_slope_beat_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mp_deq_rvalid && deq_rsp_slope) |-> writer_ok[deq_rsp_bank] && writer[deq_rsp_bank].alibi);
+
+  // A pass whose job sees an abort or a fault at any time after its pop may
+  // write what it likes.
+  logic bank_tainted[2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_tainted[0] <= 1'b0;
+      bank_tainted[1] <= 1'b0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (writer_ok[b] && (cmd_abort[writer[b].tag] || faulted[writer[b].tag] ||
+                             (deq_fault_valid && (deq_fault_tag == writer[b].tag)))) begin
+          bank_tainted[b] <= 1'b1;
+        end
+      end
+      if (deq_rec_pop) begin
+        bank_tainted[pop_bank] <= cmd_abort[deq_rec_tag] || faulted[deq_rec_tag] ||
+            (deq_fault_valid && (deq_fault_tag == deq_rec_tag));
+      end
+    end
+  end
+
+  // Assertions sample these signals, not a function's view after the edge.
+  logic bank_open[2];
+  logic writer_quiet[2];
+  logic [31:0] expected_slope[2][NUM_ROWS];
+  logic [23:0] expected_qpos[2][NUM_ROWS];
+  always_comb begin
+    int word;
+    int count;
+    for (int b = 0; b < 2; b++) begin
+      bank_open[b] = writer_ok[b] && (logit_frees + 1 >= writer[b].index);
+      writer_quiet[b] = !bank_tainted[b] && !cmd_abort[writer[b].tag] && !faulted[writer[b].tag] &&
+          !(deq_fault_valid && (deq_fault_tag == writer[b].tag)) && writer[b].loads;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        word = int'(writer[b].q0 % 8) + r % ((writer[b].group == 0) ? 1 : int'(writer[b].group));
+        expected_slope[b][r] = beat_slope[b][word/8][(word%8)*32+:32];
+        count = $countones(row_bitmap[b][r]);
+        if (count == 0) count = 1;
+        expected_qpos[b][r] = writer[b].tree ? writer[b].prefix + 24'(count - 1) :
+            writer[b].qpos + 24'(writer[b].token[r*3+:3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      logit_frees <= 0;
+      for (int b = 0; b < 2; b++) begin
+        cfg_pass[b] <= '1;
+        cap_pass[b] <= '1;
+        for (int r = 0; r < NUM_ROWS; r++) begin
+          slope_pass[b][r] <= '1;
+          qpos_pass[b][r]  <= '1;
+        end
+      end
+    end else begin
+      logit_frees <= logit_frees + logit_bank_free;
+      if (deq_logit_cfg_we) cfg_pass[deq_logit_cfg_bank] <= writer[deq_logit_cfg_bank].index;
+      if (deq_logit_cap_we) cap_pass[deq_logit_cap_bank] <= writer[deq_logit_cap_bank].index;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if (deq_logit_slope_we[r]) begin
+          slope_pass[deq_logit_slope_bank][r] <= writer[deq_logit_slope_bank].index;
+        end
+        if (deq_logit_qpos_we[r]) begin
+          qpos_pass[deq_logit_qpos_bank][r] <= writer[deq_logit_qpos_bank].index;
+        end
+      end
+    end
+  end
+
+  int unsigned logit_cfgs;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) logit_cfgs <= 0;
+    else logit_cfgs <= logit_cfgs + deq_logit_cfg_we;
+  end
+
+  a_logit_cfg_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_logit_cfg_we |-> (deq_logit_cfg_bank == logit_cfgs[0]));
+
+  // No write before the bank's free pulse
+  a_logit_cfg_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_logit_cfg_we |-> bank_open[deq_logit_cfg_bank]);
+
+  a_logit_cap_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_logit_cap_we |-> bank_open[deq_logit_cap_bank]);
+
+  a_logit_slope_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_logit_slope_we != '0) |-> bank_open[deq_logit_slope_bank]);
+
+  a_logit_qpos_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_logit_qpos_we != '0) |-> bank_open[deq_logit_qpos_bank]);
+
+  // Values written
+  a_logit_cfg_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_logit_cfg_we |-> (deq_logit_cfg_softcap == writer[deq_logit_cfg_bank].softcap) &&
+      (deq_logit_cfg_alibi == writer[deq_logit_cfg_bank].alibi));
+
+  a_logit_cap_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_logit_cap_we && writer_quiet[deq_logit_cap_bank]) |->
+      writer[deq_logit_cap_bank].softcap && cap_seen[deq_logit_cap_bank] &&
+      (deq_logit_cap == beat_cap[deq_logit_cap_bank]));
+
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_logit_row
+    a_logit_slope_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (deq_logit_slope_we[r] && writer_quiet[deq_logit_slope_bank] &&
+        writer[deq_logit_slope_bank].rows[r]) |-> writer[deq_logit_slope_bank].alibi &&
+        (deq_logit_slope[r*32+:32] == expected_slope[deq_logit_slope_bank][r]));
+
+    a_logit_qpos_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (deq_logit_qpos_we[r] && writer_quiet[deq_logit_qpos_bank] &&
+        writer[deq_logit_qpos_bank].rows[r]) |->
+        (deq_logit_qpos[r*24+:24] == expected_qpos[deq_logit_qpos_bank][r]));
+  end
+
+  // The credit waits for the logit bank
+  logic [NUM_ROWS-1:0] slope_done;
+  logic [NUM_ROWS-1:0] qpos_done;
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      slope_done[r] = (slope_pass[load_head.bank][r] == load_head.index) ||
+          (deq_logit_slope_we[r] && (deq_logit_slope_bank == load_head.bank));
+      qpos_done[r] = (qpos_pass[load_head.bank][r] == load_head.index) ||
+          (deq_logit_qpos_we[r] && (deq_logit_qpos_bank == load_head.bank));
+    end
+  end
+
+  a_loaded_logit_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_q_loaded |-> (logit_frees + 1 >= load_head.index));
+
+  a_loaded_logit_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_q_loaded |-> (cfg_pass[load_head.bank] == load_head.index) ||
+      (deq_logit_cfg_we && (deq_logit_cfg_bank == load_head.bank)));
+
+  a_loaded_logit_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_q_loaded && load_head.softcap && writer_quiet[load_head.bank]) |->
+      (cap_pass[load_head.bank] == load_head.index) ||
+      (deq_logit_cap_we && (deq_logit_cap_bank == load_head.bank)));
+
+  a_loaded_logit_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_q_loaded && load_head.alibi && writer_quiet[load_head.bank]) |->
+      ((slope_done & load_head.rows) == load_head.rows) &&
+      ((qpos_done & load_head.rows) == load_head.rows));
+
+  c_logit_bank_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_logit_cfg_we && $past(
+      logit_bank_free, 2
+  ) && (logit_frees + 1 == writer[deq_logit_cfg_bank].index));
+
+  c_logit_tree_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    deq_q_loaded && load_head.alibi && load_head.tree && load_head.loads);
 
   // FP4 FOLD
   // A folded element stays within the ranges of its block format, and a chunk is
@@ -566,7 +916,11 @@ module hh_deq_chk #(
         deq_v_valid,
         deq_fault_valid,
         deq_rec_pop,
-        deq_tree_we
+        deq_tree_we,
+        deq_logit_cfg_we,
+        deq_logit_cap_we,
+        deq_logit_slope_we,
+        deq_logit_qpos_we
       }
   ));
 
@@ -609,5 +963,19 @@ bind hh_deq hh_deq_chk #(
     .deq_rec_rows      (seq_deq_rec[R_ROWS_LSB+:NUM_ROWS]),
     .deq_tree_done     (u_qload.deq_tree_done),
     .deq_tree_done_slot(u_qload.deq_tree_done_slot),
-    .deq_slot_valid    (u_qload.deq_slot_valid_q)
+    .deq_slot_valid    (u_qload.deq_slot_valid_q),
+    .deq_issue_cap     (u_qload.deq_issue_cap),
+    .deq_issue_slope   (u_qload.deq_issue_slope),
+    .deq_rsp_cap       (u_qload.deq_bf_cap),
+    .deq_rsp_slope     (u_qload.deq_bf_slope),
+    .deq_rsp_bank      (u_qload.deq_bf_bank),
+    .deq_rsp_beat      (u_qload.deq_beat_q[0]),
+    .deq_rec_softcap   (seq_deq_rec[R_SOFTCAP_BIT]),
+    .deq_rec_alibi     (seq_deq_rec[R_ALIBI_BIT]),
+    .deq_rec_laddr     (seq_deq_rec[R_LADDR_LSB+:ADDR_W]),
+    .deq_rec_kvh       (seq_deq_rec[R_KVH_LSB+:KVH_W]),
+    .deq_rec_group     (seq_deq_rec[R_GROUP_LSB+:GROUP_W]),
+    .deq_rec_qpos      (seq_deq_rec[R_QPOS_LSB+:POS_W]),
+    .deq_rec_prefix    (seq_deq_rec[R_PREFIX_LSB+:POS_W]),
+    .deq_rec_token     (seq_deq_rec[R_TOKEN_LSB+:NUM_ROWS*R_TOKEN_W])
 );

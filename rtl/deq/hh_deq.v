@@ -38,6 +38,7 @@ module hh_deq #(
     deq_rope_cfg_tree,
     deq_rope_cfg_prefix,
     deq_rope_cfg_tsize,
+    deq_rope_cfg_alibi,
     deq_rope_f_we,
     deq_rope_f_bank,
     deq_rope_f_beat,
@@ -46,6 +47,20 @@ module hh_deq #(
     deq_rope_map_bank,
     deq_rope_map_beat,
     deq_rope_map_data,
+    deq_logit_cfg_we,
+    deq_logit_cfg_bank,
+    deq_logit_cfg_softcap,
+    deq_logit_cfg_alibi,
+    deq_logit_cap_we,
+    deq_logit_cap_bank,
+    deq_logit_cap,
+    deq_logit_slope_we,
+    deq_logit_slope_bank,
+    deq_logit_slope,
+    deq_logit_qpos_we,
+    deq_logit_qpos_bank,
+    deq_logit_qpos,
+    logit_bank_free,
     kvf_k_valid,
     kvf_k_kind,
     kvf_k_tag,
@@ -129,6 +144,7 @@ module hh_deq #(
   output deq_rope_cfg_tree;
   output [POS_W-1:0] deq_rope_cfg_prefix;
   output [TSIZE_W-1:0] deq_rope_cfg_tsize;
+  output deq_rope_cfg_alibi;
   output deq_rope_f_we;
   output deq_rope_f_bank;
   output [ROPE_FBEAT_W-1:0] deq_rope_f_beat;
@@ -137,6 +153,22 @@ module hh_deq #(
   output deq_rope_map_bank;
   output [ROPE_MBEAT_W-1:0] deq_rope_map_beat;
   output [M_DATA_W-1:0] deq_rope_map_data;
+
+  // LOGIT BANK WRITES
+  output deq_logit_cfg_we;
+  output deq_logit_cfg_bank;
+  output deq_logit_cfg_softcap;
+  output deq_logit_cfg_alibi;
+  output deq_logit_cap_we;
+  output deq_logit_cap_bank;
+  output [FP32_W-1:0] deq_logit_cap;
+  output [NUM_ROWS-1:0] deq_logit_slope_we;
+  output deq_logit_slope_bank;
+  output [NUM_ROWS*FP32_W-1:0] deq_logit_slope;
+  output [NUM_ROWS-1:0] deq_logit_qpos_we;
+  output deq_logit_qpos_bank;
+  output [NUM_ROWS*POS_W-1:0] deq_logit_qpos;
+  input logit_bank_free;
 
   // KEYS AND VALUES IN
   input kvf_k_valid;
@@ -256,6 +288,27 @@ module hh_deq #(
   reg [FP32_W-1:0] deq_v_scale_s3;
   reg deq_v_scale_nonfinite_s3;
 
+  // LOADER TO TREE AND LOGIT SLOTS
+  wire deq_pop_slot;
+  wire deq_pop_reads;
+  wire [M_BEAT_LOG2-3:0] deq_pop_word;
+  wire deq_rsp_ok;
+  wire deq_rsp_mask;
+  wire deq_rsp_cap;
+  wire deq_rsp_slope;
+  wire deq_rsp_slot;
+  wire deq_rsp_bank;
+  wire [ROPE_MBEAT_W-1:0] deq_rsp_beat;
+  wire deq_tree_done;
+  wire deq_tree_done_slot;
+  wire [NUM_ROWS-1:0] deq_depth_we;
+  wire deq_depth_slot;
+  wire [NUM_ROWS*(TSIZE_W-1)-1:0] deq_depth;
+  wire deq_done;
+  wire deq_done_slot;
+  wire deq_done_bank;
+  wire [1:0] deq_logit_idle;
+
   // QUERY AND SCALE-TABLE LOAD
   hh_deq_qload #(
       .NUM_ROWS(NUM_ROWS)
@@ -282,10 +335,6 @@ module hh_deq #(
       .deq_q_nonfinite    (deq_q_nonfinite),
       .deq_q_loaded       (deq_q_loaded),
       .score_bank_free    (score_bank_free),
-      .deq_tree_we        (deq_tree_we),
-      .deq_tree_bank      (deq_tree_bank),
-      .deq_tree_bitmap    (deq_tree_bitmap),
-      .deq_tree_lo        (deq_tree_lo),
       .deq_rope_cfg_we    (deq_rope_cfg_we),
       .deq_rope_cfg_bank  (deq_rope_cfg_bank),
       .deq_rope_cfg_mode  (deq_rope_cfg_mode),
@@ -295,6 +344,7 @@ module hh_deq #(
       .deq_rope_cfg_tree  (deq_rope_cfg_tree),
       .deq_rope_cfg_prefix(deq_rope_cfg_prefix),
       .deq_rope_cfg_tsize (deq_rope_cfg_tsize),
+      .deq_rope_cfg_alibi (deq_rope_cfg_alibi),
       .deq_rope_f_we      (deq_rope_f_we),
       .deq_rope_f_bank    (deq_rope_f_bank),
       .deq_rope_f_beat    (deq_rope_f_beat),
@@ -303,6 +353,22 @@ module hh_deq #(
       .deq_rope_map_bank  (deq_rope_map_bank),
       .deq_rope_map_beat  (deq_rope_map_beat),
       .deq_rope_map_data  (deq_rope_map_data),
+      .deq_pop_slot       (deq_pop_slot),
+      .deq_pop_reads      (deq_pop_reads),
+      .deq_pop_word       (deq_pop_word),
+      .deq_rsp_ok         (deq_rsp_ok),
+      .deq_rsp_mask       (deq_rsp_mask),
+      .deq_rsp_cap        (deq_rsp_cap),
+      .deq_rsp_slope      (deq_rsp_slope),
+      .deq_rsp_slot       (deq_rsp_slot),
+      .deq_rsp_bank       (deq_rsp_bank),
+      .deq_rsp_beat       (deq_rsp_beat),
+      .deq_tree_done      (deq_tree_done),
+      .deq_tree_done_slot (deq_tree_done_slot),
+      .deq_done           (deq_done),
+      .deq_done_slot      (deq_done_slot),
+      .deq_done_bank      (deq_done_bank),
+      .deq_logit_idle     (deq_logit_idle),
       .deq_ld_tag         (deq_ld_tag),
       .deq_ld_dtype       (deq_ld_dtype),
       .deq_ld_smode       (deq_ld_smode),
@@ -314,6 +380,72 @@ module hh_deq #(
       .deq_fault_valid    (deq_fault_valid),
       .deq_fault_tag      (deq_fault_tag),
       .deq_fault_code     (deq_fault_code)
+  );
+
+  // TREE-MASK BITMAPS
+  hh_deq_tree #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_tree (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tree_capture     (deq_rec_pop),
+      .tree_capture_slot(deq_pop_slot),
+      .seq_deq_rec      (seq_deq_rec),
+      .tree_beat_valid  (mp_deq_rvalid && deq_rsp_mask),
+      .tree_beat_keep   (deq_rsp_ok),
+      .tree_beat_last   (mp_deq_rlast),
+      .tree_beat_slot   (deq_rsp_slot),
+      .tree_beat_bank   (deq_rsp_bank),
+      .tree_beat_index  (deq_rsp_beat),
+      .tree_beat_data   (mp_deq_rdata),
+      .tree_done        (deq_tree_done),
+      .tree_done_slot   (deq_tree_done_slot),
+      .tree_depth_we    (deq_depth_we),
+      .tree_depth_slot  (deq_depth_slot),
+      .tree_depth       (deq_depth),
+      .deq_tree_we      (deq_tree_we),
+      .deq_tree_bank    (deq_tree_bank),
+      .deq_tree_bitmap  (deq_tree_bitmap),
+      .deq_tree_lo      (deq_tree_lo)
+  );
+
+  // LOGIT RECORDS
+  hh_deq_logit #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_logit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .logit_capture        (deq_rec_pop),
+      .logit_capture_slot   (deq_pop_slot),
+      .logit_capture_loads  (deq_pop_reads),
+      .logit_first_word     (deq_pop_word),
+      .seq_deq_rec          (seq_deq_rec),
+      .logit_cap_valid      (mp_deq_rvalid && deq_rsp_ok && deq_rsp_cap),
+      .logit_slope_valid    (mp_deq_rvalid && deq_rsp_ok && deq_rsp_slope),
+      .logit_beat_slot      (deq_rsp_slot),
+      .logit_beat_index     (deq_rsp_beat[0]),
+      .logit_beat_data      (mp_deq_rdata),
+      .logit_depth_we       (deq_depth_we),
+      .logit_depth_slot     (deq_depth_slot),
+      .logit_depth          (deq_depth),
+      .logit_write          (deq_done),
+      .logit_write_slot     (deq_done_slot),
+      .logit_write_bank     (deq_done_bank),
+      .logit_bank_free      (logit_bank_free),
+      .logit_bank_idle      (deq_logit_idle),
+      .deq_logit_cfg_we     (deq_logit_cfg_we),
+      .deq_logit_cfg_bank   (deq_logit_cfg_bank),
+      .deq_logit_cfg_softcap(deq_logit_cfg_softcap),
+      .deq_logit_cfg_alibi  (deq_logit_cfg_alibi),
+      .deq_logit_cap_we     (deq_logit_cap_we),
+      .deq_logit_cap_bank   (deq_logit_cap_bank),
+      .deq_logit_cap        (deq_logit_cap),
+      .deq_logit_slope_we   (deq_logit_slope_we),
+      .deq_logit_slope_bank (deq_logit_slope_bank),
+      .deq_logit_slope      (deq_logit_slope),
+      .deq_logit_qpos_we    (deq_logit_qpos_we),
+      .deq_logit_qpos_bank  (deq_logit_qpos_bank),
+      .deq_logit_qpos       (deq_logit_qpos)
   );
 
   // PASS PARAMETERS IN START ORDER

@@ -24,7 +24,7 @@ module hh_deq_chunk #(
   localparam TOP_W = DEC_EXP_W + 1;
   localparam signed [DEC_EXP_W-1:0] E8M0_BIAS = 127;
   localparam signed [DEC_EXP_W-1:0] FP8_EXP_OFFSET = 10;
-  localparam [FP8_EXP_W-1:0] FP8_EXP_MIN = 1;  // exponent field of E4M3 subnormals
+  localparam [FP8_EXP_W-1:0] FP8_EXP_MIN = 1;  // exponent that E4M3 subnormals take
   localparam [SMAG_W-1:0] E8M0_MAG = 1;  // E8M0 scales are powers of two
   localparam signed [TOP_W-1:0] FOLD_TOP_LIMIT = 128;  // folded magnitude 2^128 and above
 

@@ -24,10 +24,6 @@ module hh_deq_qload #(
     deq_q_nonfinite,
     deq_q_loaded,
     score_bank_free,
-    deq_tree_we,
-    deq_tree_bank,
-    deq_tree_bitmap,
-    deq_tree_lo,
     deq_rope_cfg_we,
     deq_rope_cfg_bank,
     deq_rope_cfg_mode,
@@ -37,6 +33,7 @@ module hh_deq_qload #(
     deq_rope_cfg_tree,
     deq_rope_cfg_prefix,
     deq_rope_cfg_tsize,
+    deq_rope_cfg_alibi,
     deq_rope_f_we,
     deq_rope_f_bank,
     deq_rope_f_beat,
@@ -45,6 +42,22 @@ module hh_deq_qload #(
     deq_rope_map_bank,
     deq_rope_map_beat,
     deq_rope_map_data,
+    deq_pop_slot,
+    deq_pop_reads,
+    deq_pop_word,
+    deq_rsp_ok,
+    deq_rsp_mask,
+    deq_rsp_cap,
+    deq_rsp_slope,
+    deq_rsp_slot,
+    deq_rsp_bank,
+    deq_rsp_beat,
+    deq_tree_done,
+    deq_tree_done_slot,
+    deq_done,
+    deq_done_slot,
+    deq_done_bank,
+    deq_logit_idle,
     deq_ld_tag,
     deq_ld_dtype,
     deq_ld_smode,
@@ -91,12 +104,6 @@ module hh_deq_qload #(
   output deq_q_loaded;
   input score_bank_free;
 
-  // TREE-MASK WRITES
-  output [NUM_ROWS-1:0] deq_tree_we;
-  output deq_tree_bank;
-  output [NUM_ROWS*MASK_WORD_W-1:0] deq_tree_bitmap;
-  output [NUM_ROWS*POS_W-1:0] deq_tree_lo;
-
   // ROTATION BANK WRITES
   output deq_rope_cfg_we;
   output deq_rope_cfg_bank;
@@ -107,6 +114,7 @@ module hh_deq_qload #(
   output deq_rope_cfg_tree;
   output [POS_W-1:0] deq_rope_cfg_prefix;
   output [TSIZE_W-1:0] deq_rope_cfg_tsize;
+  output deq_rope_cfg_alibi;
   output deq_rope_f_we;
   output deq_rope_f_bank;
   output [ROPE_FBEAT_W-1:0] deq_rope_f_beat;
@@ -115,6 +123,30 @@ module hh_deq_qload #(
   output deq_rope_map_bank;
   output [ROPE_MBEAT_W-1:0] deq_rope_map_beat;
   output [M_DATA_W-1:0] deq_rope_map_data;
+
+  // RECORD POP, FOR THE TREE AND LOGIT SLOTS
+  output deq_pop_slot;
+  output deq_pop_reads;  // the pass reads its queries
+  output [M_BEAT_LOG2-3:0] deq_pop_word;  // FP32 word of slope q0 in its beat
+
+  // RESPONSE BEAT, WITH mp_deq_rvalid
+  output deq_rsp_ok;  // response good and job not aborted
+  output deq_rsp_mask;
+  output deq_rsp_cap;
+  output deq_rsp_slope;
+  output deq_rsp_slot;
+  output deq_rsp_bank;
+  output [ROPE_MBEAT_W-1:0] deq_rsp_beat;  // beat within the burst
+
+  // BITMAP BURST DONE, WITH ITS ROWS WRITTEN
+  input deq_tree_done;
+  input deq_tree_done_slot;
+
+  // PASS COMPLETE, AND FREE LOGIT BANKS
+  output deq_done;
+  output deq_done_slot;
+  output deq_done_bank;
+  input [1:0] deq_logit_idle;
 
   // PASS PARAMETERS, VALID WITH deq_q_loaded
   output [TAG_W-1:0] deq_ld_tag;
@@ -139,13 +171,19 @@ module hh_deq_qload #(
   localparam MLEN_W = R_MLEN_W;  // bitmap burst of 1 to 16 beats
   localparam FLEN_W = ROPE_FBEAT_W;  // frequency burst of 2 to 32 beats
   localparam BEAT_W = ROPE_FBEAT_W;  // beat within any burst
-  localparam BURST_W = 1 + 1 + 1 + 1 + SEL_W + ROW_W;
+  localparam Q0_W = KVH_W + GROUP_W;  // first query head of a pass, 0 to 504
+  localparam LANE_W = M_BEAT_LOG2 - 2;  // FP32 word within a beat
+  localparam [GROUP_W-1:0] SLOPES_PER_BEAT = 1 << LANE_W;
+  localparam LADDR_LSB = R_LADDR_LSB + LOGIT_REC_LOG2;  // logit records are 4 KB aligned
+  localparam BURST_W = 1 + 1 + 1 + 1 + 1 + 1 + SEL_W + ROW_W;
   localparam BF_ROW_LSB = 0;
   localparam BF_SEL_LSB = BF_ROW_LSB + ROW_W;
   localparam BF_SCALE_BIT = BF_SEL_LSB + SEL_W;
   localparam BF_MASK_BIT = BF_SCALE_BIT + 1;
   localparam BF_FREQ_BIT = BF_MASK_BIT + 1;
-  localparam BF_SLOT_BIT = BF_FREQ_BIT + 1;
+  localparam BF_CAP_BIT = BF_FREQ_BIT + 1;
+  localparam BF_SLOPE_BIT = BF_CAP_BIT + 1;
+  localparam BF_SLOT_BIT = BF_SLOPE_BIT + 1;
   localparam integer LAST_ROW = NUM_ROWS - 1;
   localparam BF16_PER_BEAT = M_DATA_W / BF16_W;
 
@@ -175,6 +213,13 @@ module hh_deq_qload #(
   wire [RDIM_W-1:0] rec_rdim = seq_deq_rec[R_RDIM_LSB+:RDIM_W];
   wire [ADDR_W-1:5] rec_raddr = seq_deq_rec[R_RADDR_LSB+5+:ADDR_W-5];
   wire rec_rope = (rec_rmode != RMODE_NONE);
+  wire rec_softcap = seq_deq_rec[R_SOFTCAP_BIT];
+  wire rec_alibi = seq_deq_rec[R_ALIBI_BIT];
+  wire [ADDR_W-1:LOGIT_REC_LOG2] rec_laddr = seq_deq_rec[LADDR_LSB+:ADDR_W-LOGIT_REC_LOG2];
+  wire [KVH_W-1:0] rec_kvh = seq_deq_rec[R_KVH_LSB+:KVH_W];
+  wire [GROUP_W-1:0] rec_group = seq_deq_rec[R_GROUP_LSB+:GROUP_W];
+  // A RoPE or ALiBi tree pass takes its key positions from the bitmaps of all nodes.
+  wire rec_depth = rec_tree && (rec_rope || rec_alibi);
 
   // ISSUE STATE
   reg deq_live_q;  // no record is taken in reset
@@ -195,6 +240,11 @@ module hh_deq_qload #(
   reg deq_cur_freq_due_q;
   reg [ADDR_W-1:5] deq_cur_faddr_q;  // frequency record
   reg [FLEN_W-1:0] deq_cur_flen_q;
+  reg deq_cur_cap_due_q;
+  reg deq_cur_slope_due_q;
+  reg [ADDR_W-1:LOGIT_REC_LOG2] deq_cur_laddr_q;  // logit record
+  reg [LOGIT_BEAT_W-1:0] deq_cur_sbeat_q;  // first slope beat
+  reg deq_cur_slen_q;  // slopes span two beats
   reg [ROWCNT_W-1:0] deq_cur_row_q;
   reg [NUM_TAGS-1:0] deq_err_seen_q;
 
@@ -210,7 +260,7 @@ module hh_deq_qload #(
   reg deq_slot_rd_q;
   reg [TAG_W-1:0] deq_slot_tag_q[0:1];
   reg deq_slot_bank_q[0:1];
-  reg deq_slot_depth_q[0:1];  // RoPE tree pass, its bitmaps give the key depths
+  reg deq_slot_depth_q[0:1];  // RoPE or ALiBi tree pass, its bitmaps give the key depths
   reg [DTYPE_W-1:0] deq_slot_dtype_q[0:1];
   reg [SMODE_W-1:0] deq_slot_smode_q[0:1];
   reg [BFMT_W-1:0] deq_slot_bfmt_q[0:1];
@@ -238,6 +288,7 @@ module hh_deq_qload #(
   reg deq_cfg_tree_q;
   reg [POS_W-1:0] deq_cfg_prefix_q;
   reg [TSIZE_W-1:0] deq_cfg_tsize_q;
+  reg deq_cfg_alibi_q;
   reg [M_DATA_W-1:0] deq_wdata_q;
   reg deq_wnonfinite_q;
   reg deq_loaded_q;
@@ -264,10 +315,6 @@ module hh_deq_qload #(
   wire [$clog2(BURST_DEPTH+1)-1:0] deq_bf_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // BITMAP BURST DONE
-  wire deq_tree_done;
-  wire deq_tree_done_slot;
-
   // ISSUE-SIDE ABORT
   // A read error stops issue at once, before the abort vector reflects it.
   wire [NUM_TAGS-1:0] deq_stop = cmd_abort | deq_err_seen_q;
@@ -288,16 +335,25 @@ module hh_deq_qload #(
       deq_cur_mask_due_q;
   wire deq_issue_freq = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
       !deq_cur_mask_due_q && deq_cur_freq_due_q;
-  wire deq_issue_row_step = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
+  wire deq_issue_after_tables = deq_issue_slot && !deq_issue_stop && !deq_cur_scale_due_q &&
       !deq_cur_mask_due_q && !deq_cur_freq_due_q;
+  wire deq_issue_cap = deq_issue_after_tables && deq_cur_cap_due_q;
+  wire deq_issue_slope = deq_issue_after_tables && !deq_cur_cap_due_q && deq_cur_slope_due_q;
+  wire deq_issue_row_step = deq_issue_after_tables && !deq_cur_cap_due_q && !deq_cur_slope_due_q;
   wire [ROW_W-1:0] deq_cur_row = deq_cur_row_q[ROW_W-1:0];
   wire deq_issue_row = deq_issue_row_step && deq_cur_rows_q[deq_cur_row];
   wire deq_issue_last = deq_issue_row_step && (deq_cur_row_q == LAST_ROW[ROWCNT_W-1:0]);
   wire deq_issue_close = deq_issue_stop || deq_issue_last;
-  wire deq_issue_any = deq_issue_scale || deq_issue_mask || deq_issue_freq || deq_issue_row;
+  wire deq_issue_any = deq_issue_scale || deq_issue_mask || deq_issue_freq || deq_issue_cap ||
+      deq_issue_slope || deq_issue_row;
 
   // Frequency words 0 to R / 2 - 1 are R / 8 beats, 2^(3 + HEAD_DIM - ROPE_DIM)
   wire [FLEN_W-1:0] deq_freq_len = {FLEN_W{1'b1}} >> (3'd2 - {1'b0, rec_hd} + {1'b0, rec_rdim});
+
+  // Slopes q0 to q0 + G - 1 are in beats 1 + q0 / 8 to 1 + (q0 + G - 1) / 8.
+  wire [Q0_W-1:0] deq_q0 = rec_kvh * rec_group;
+  wire [LOGIT_BEAT_W-1:0] deq_slope_beat = deq_q0[Q0_W-1:LANE_W] + 1'b1;
+  wire deq_slope_two = ({1'b0, deq_q0[LANE_W-1:0]} + rec_group) > SLOPES_PER_BEAT;
 
   reg [ADDR_W-1:0] deq_row_offset;
   reg [AXI_LEN_W-1:0] deq_row_len;
@@ -321,6 +377,8 @@ module hh_deq_qload #(
   assign deq_bf_push = deq_issue_any;
   assign deq_bf_in = {
     deq_cur_slot_q,
+    deq_issue_slope,
+    deq_issue_cap,
     deq_issue_freq,
     deq_issue_mask,
     deq_issue_scale,
@@ -333,11 +391,18 @@ module hh_deq_qload #(
   wire deq_bf_scale = deq_bf_out[BF_SCALE_BIT];
   wire deq_bf_mask = deq_bf_out[BF_MASK_BIT];
   wire deq_bf_freq = deq_bf_out[BF_FREQ_BIT];
+  wire deq_bf_cap = deq_bf_out[BF_CAP_BIT];
+  wire deq_bf_slope = deq_bf_out[BF_SLOPE_BIT];
+  wire deq_bf_logit = deq_bf_cap || deq_bf_slope;
+  wire deq_bf_bank = deq_slot_bank_q[deq_bf_slot];
+  wire deq_bf_query = !deq_bf_scale && !deq_bf_mask && !deq_bf_freq && !deq_bf_logit;
   wire [SEL_W-1:0] deq_bf_sel = deq_bf_out[BF_SEL_LSB+:SEL_W];
   wire [ROW_W-1:0] deq_bf_row = deq_bf_out[BF_ROW_LSB+:ROW_W];
   wire [TAG_W-1:0] deq_rsp_tag = deq_slot_tag_q[deq_bf_slot];
   wire deq_rsp_bad = (mp_deq_rresp == AXI_RESP_SLVERR) || (mp_deq_rresp == AXI_RESP_DECERR);
   wire deq_rsp_err = mp_deq_rvalid && deq_rsp_bad;
+  wire [CODE_W-1:0] deq_rsp_code = deq_bf_mask ? ERR_MASK_READ : deq_bf_freq ? ERR_ROPE_READ :
+      deq_bf_logit ? ERR_LOGIT_READ : ERR_Q_READ;
   wire deq_rsp_keep = mp_deq_rvalid && !deq_rsp_bad && !cmd_abort[deq_rsp_tag];
   wire [2*FP32_W-1:0] deq_rsp_pair = mp_deq_rdata[deq_bf_sel*2*FP32_W+:2*FP32_W];
 
@@ -362,8 +427,11 @@ module hh_deq_qload #(
   endgenerate
 
   // PASS COMPLETION
+  // A pass also waits until its logit bank is free, because it writes that bank
+  // in the cycle of its credit.
   wire deq_complete = deq_slot_valid_q[deq_slot_rd_q] && deq_slot_closed_q[deq_slot_rd_q] &&
-      (deq_slot_done_q[deq_slot_rd_q] == deq_slot_issued_q[deq_slot_rd_q]);
+      (deq_slot_done_q[deq_slot_rd_q] == deq_slot_issued_q[deq_slot_rd_q]) &&
+      deq_logit_idle[deq_slot_bank_q[deq_slot_rd_q]];
 
   // ISSUE AND BANKS
   always @(posedge clk or negedge rst_n) begin
@@ -380,6 +448,8 @@ module hh_deq_qload #(
       deq_cur_scale_due_q <= 1'b0;
       deq_cur_mask_due_q  <= 1'b0;
       deq_cur_freq_due_q  <= 1'b0;
+      deq_cur_cap_due_q   <= 1'b0;
+      deq_cur_slope_due_q <= 1'b0;
       deq_cur_row_q       <= {ROWCNT_W{1'b0}};
       deq_err_seen_q      <= {NUM_TAGS{1'b0}};
       deq_arvalid_q       <= 1'b0;
@@ -394,6 +464,8 @@ module hh_deq_qload #(
         deq_cur_scale_due_q <= (rec_smode == SMODE_HEAD);
         deq_cur_mask_due_q <= rec_tree;
         deq_cur_freq_due_q <= rec_rope;
+        deq_cur_cap_due_q <= rec_softcap;
+        deq_cur_slope_due_q <= rec_alibi;
         deq_cur_row_q   <= {ROWCNT_W{1'b0}};
         if (deq_pop_load) begin
           deq_state_q <= ST_ISSUE;
@@ -410,6 +482,12 @@ module hh_deq_qload #(
       end
       if (deq_issue_freq) begin
         deq_cur_freq_due_q <= 1'b0;
+      end
+      if (deq_issue_cap) begin
+        deq_cur_cap_due_q <= 1'b0;
+      end
+      if (deq_issue_slope) begin
+        deq_cur_slope_due_q <= 1'b0;
       end
       if (deq_issue_row_step) begin
         deq_cur_row_q <= deq_cur_row_q + 1'b1;
@@ -446,6 +524,9 @@ module hh_deq_qload #(
       deq_cur_mlen_q  <= rec_mlen;
       deq_cur_faddr_q <= rec_raddr;
       deq_cur_flen_q  <= deq_freq_len;
+      deq_cur_laddr_q <= rec_laddr;
+      deq_cur_sbeat_q <= deq_slope_beat;
+      deq_cur_slen_q  <= deq_slope_two;
     end
     if (deq_issue_scale) begin
       deq_araddr_q <= {deq_cur_aux_q[ADDR_W-1:5], 5'd0};
@@ -456,6 +537,12 @@ module hh_deq_qload #(
     end else if (deq_issue_freq) begin
       deq_araddr_q <= {deq_cur_faddr_q, 5'd0};
       deq_arlen_q  <= {{(AXI_LEN_W - FLEN_W) {1'b0}}, deq_cur_flen_q};
+    end else if (deq_issue_cap) begin
+      deq_araddr_q <= {deq_cur_laddr_q, {LOGIT_REC_LOG2{1'b0}}};
+      deq_arlen_q  <= {AXI_LEN_W{1'b0}};
+    end else if (deq_issue_slope) begin
+      deq_araddr_q <= {deq_cur_laddr_q, deq_cur_sbeat_q, 5'd0};
+      deq_arlen_q  <= {{(AXI_LEN_W - 1) {1'b0}}, deq_cur_slen_q};
     end else if (deq_issue_row) begin
       deq_araddr_q <= deq_cur_qaddr_q + deq_row_offset;
       deq_arlen_q  <= deq_row_len;
@@ -503,7 +590,7 @@ module hh_deq_qload #(
         deq_slot_closed_q[deq_slot_wr_q] <= !deq_pop_load;
         deq_slot_tag_q[deq_slot_wr_q]    <= rec_tag;
         deq_slot_bank_q[deq_slot_wr_q]   <= deq_bank_next_q;
-        deq_slot_depth_q[deq_slot_wr_q]  <= rec_tree && rec_rope;
+        deq_slot_depth_q[deq_slot_wr_q]  <= rec_depth;
         deq_slot_issued_q[deq_slot_wr_q] <= {BURST_CNT_W{1'b0}};
         deq_slot_wr_q <= ~deq_slot_wr_q;
       end
@@ -565,7 +652,7 @@ module hh_deq_qload #(
       if (mp_deq_rvalid) begin
         deq_beat_q <= mp_deq_rlast ? {BEAT_W{1'b0}} : deq_beat_q + 1'b1;
       end
-      deq_we_q          <= deq_rsp_keep && !deq_bf_scale && !deq_bf_mask && !deq_bf_freq;
+      deq_we_q          <= deq_rsp_keep && deq_bf_query;
       deq_f_we_q        <= deq_rsp_keep && deq_bf_freq;
       deq_map_we_q      <= deq_rsp_keep && deq_bf_mask && deq_slot_depth_q[deq_bf_slot];
       deq_cfg_we_q      <= deq_pop;
@@ -573,14 +660,14 @@ module hh_deq_qload #(
       deq_fault_valid_q <= deq_rsp_err;
       if (deq_rsp_err) begin
         deq_fault_tag_q  <= deq_rsp_tag;
-        deq_fault_code_q <= deq_bf_mask ? ERR_MASK_READ : deq_bf_freq ? ERR_ROPE_READ : ERR_Q_READ;
+        deq_fault_code_q <= deq_rsp_code;
       end
     end
   end
 
   always @(posedge clk) begin
     if (mp_deq_rvalid) begin
-      deq_wbank_q      <= deq_slot_bank_q[deq_bf_slot];
+      deq_wbank_q      <= deq_bf_bank;
       deq_wrow_q       <= deq_bf_row;
       deq_wbeat_q      <= deq_beat_q;
       deq_wdata_q      <= mp_deq_rdata;
@@ -595,6 +682,7 @@ module hh_deq_qload #(
       deq_cfg_tree_q   <= rec_tree;
       deq_cfg_prefix_q <= rec_prefix;
       deq_cfg_tsize_q  <= rec_tsize;
+      deq_cfg_alibi_q  <= rec_tree && rec_alibi;
     end
     if (deq_complete) begin
       deq_ld_tag_q     <= deq_slot_tag_q[deq_slot_rd_q];
@@ -608,30 +696,6 @@ module hh_deq_qload #(
     end
   end
 
-  // TREE-MASK BITMAPS
-  hh_deq_tree #(
-      .NUM_ROWS(NUM_ROWS)
-  ) u_tree (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tree_capture     (deq_pop),
-      .tree_capture_slot(deq_slot_wr_q),
-      .seq_deq_rec      (seq_deq_rec),
-      .tree_beat_valid  (mp_deq_rvalid && deq_bf_mask),
-      .tree_beat_keep   (!deq_rsp_bad && !cmd_abort[deq_rsp_tag]),
-      .tree_beat_last   (mp_deq_rlast),
-      .tree_beat_slot   (deq_bf_slot),
-      .tree_beat_bank   (deq_slot_bank_q[deq_bf_slot]),
-      .tree_beat_index  (deq_beat_q[ROPE_MBEAT_W-1:0]),
-      .tree_beat_data   (mp_deq_rdata),
-      .tree_done        (deq_tree_done),
-      .tree_done_slot   (deq_tree_done_slot),
-      .deq_tree_we      (deq_tree_we),
-      .deq_tree_bank    (deq_tree_bank),
-      .deq_tree_bitmap  (deq_tree_bitmap),
-      .deq_tree_lo      (deq_tree_lo)
-  );
-
   assign deq_q_we            = deq_we_q;
   assign deq_q_bank          = deq_wbank_q;
   assign deq_q_row           = deq_wrow_q;
@@ -639,6 +703,20 @@ module hh_deq_qload #(
   assign deq_q_data          = deq_wdata_q;
   assign deq_q_nonfinite     = deq_wnonfinite_q;
   assign deq_q_loaded        = deq_loaded_q;
+
+  assign deq_pop_slot        = deq_slot_wr_q;
+  assign deq_pop_reads       = deq_pop_load;
+  assign deq_pop_word        = deq_q0[LANE_W-1:0];
+  assign deq_rsp_ok          = !deq_rsp_bad && !cmd_abort[deq_rsp_tag];
+  assign deq_rsp_mask        = deq_bf_mask;
+  assign deq_rsp_cap         = deq_bf_cap;
+  assign deq_rsp_slope       = deq_bf_slope;
+  assign deq_rsp_slot        = deq_bf_slot;
+  assign deq_rsp_bank        = deq_bf_bank;
+  assign deq_rsp_beat        = deq_beat_q[ROPE_MBEAT_W-1:0];
+  assign deq_done            = deq_complete;
+  assign deq_done_slot       = deq_slot_rd_q;
+  assign deq_done_bank       = deq_slot_bank_q[deq_slot_rd_q];
 
   // Settings of every pass, whatever it loads, so that hh_rope counts its banks
   // in the order of the query banks.
@@ -651,6 +729,7 @@ module hh_deq_qload #(
   assign deq_rope_cfg_tree   = deq_cfg_tree_q;
   assign deq_rope_cfg_prefix = deq_cfg_prefix_q;
   assign deq_rope_cfg_tsize  = deq_cfg_tsize_q;
+  assign deq_rope_cfg_alibi  = deq_cfg_alibi_q;
 
   assign deq_rope_f_we       = deq_f_we_q;
   assign deq_rope_f_bank     = deq_wbank_q;

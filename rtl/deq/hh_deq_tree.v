@@ -16,6 +16,9 @@ module hh_deq_tree #(
     tree_beat_data,
     tree_done,
     tree_done_slot,
+    tree_depth_we,
+    tree_depth_slot,
+    tree_depth,
     deq_tree_we,
     deq_tree_bank,
     deq_tree_bitmap,
@@ -31,6 +34,7 @@ module hh_deq_tree #(
   localparam BEAT_IDX_W = WORD_IDX_W - LANE_W;  // beat within the burst, 0 to 15
   localparam COUNT_W = TSIZE_W;  // set bits of one bitmap, 0 to 64
   localparam SUM_W = POS_W + 1;  // signed lower-bound sum
+  localparam DEPTH_W = COUNT_W - 1;  // depth of a node minus one, 0 to 63
 
   input clk;
   input rst_n;
@@ -54,6 +58,11 @@ module hh_deq_tree #(
   // BURST DONE, WITH ITS ROWS WRITTEN
   output tree_done;
   output tree_done_slot;
+
+  // DEPTH OF EACH ROW'S NODE, WITH THE ROW WRITES
+  output [NUM_ROWS-1:0] tree_depth_we;
+  output tree_depth_slot;
+  output [NUM_ROWS*DEPTH_W-1:0] tree_depth;  // set bits below N, at least 1, minus one
 
   // ROW WRITES TO THE QUERY BANKS
   output [NUM_ROWS-1:0] deq_tree_we;
@@ -192,6 +201,7 @@ module hh_deq_tree #(
   // STAGE 3: ROW LOWER BOUND
   // lo_r = max(0, PREFIX + c_r - W) with c_r at least 1, and 0 without a window
   reg [NUM_ROWS*POS_W-1:0] tree_lo;
+  reg [NUM_ROWS*DEPTH_W-1:0] tree_depth_m1;
   reg [COUNT_W-1:0] tree_c;
   reg [SUM_W-1:0] tree_sum;
   always @(*) begin
@@ -203,6 +213,8 @@ module hh_deq_tree #(
       tree_sum = tree_base_s2 + {{(SUM_W - COUNT_W) {1'b0}}, tree_c};
       tree_lo[r*POS_W+:POS_W] = (tree_windowed_s2 && !tree_sum[SUM_W-1]) ?
           tree_sum[POS_W-1:0] : {POS_W{1'b0}};
+      // c_r - 1 is 0 to 63, so six bits of c_r give it exactly
+      tree_depth_m1[r*DEPTH_W+:DEPTH_W] = tree_c[DEPTH_W-1:0] - 1'b1;
     end
   end
 
@@ -232,6 +244,9 @@ module hh_deq_tree #(
   // so the pass credit follows the bank writes as it does for query beats.
   assign tree_done       = tree_last_s2;
   assign tree_done_slot  = tree_slot_s2;
+  assign tree_depth_we   = tree_we_s2;
+  assign tree_depth_slot = tree_slot_s2;
+  assign tree_depth      = tree_depth_m1;
 
   assign deq_tree_we     = tree_we_q;
   assign deq_tree_bank   = tree_bank_q;
