@@ -205,7 +205,7 @@ module hh_seq_chk #(
   wire [TOKENS_W-1:0] job_tokens = job_q[J_TOKENS_LSB+:TOKENS_W];
   wire [GROUP_W-1:0] job_group = job_q[J_GROUP_LSB+:GROUP_W];
   wire [RMODE_W-1:0] job_rmode = job_q[J_RMODE_LSB+:RMODE_W];
-  wire job_rope_tree = job_is_tree && (job_rmode != RMODE_NONE);
+  wire job_all_nodes = job_is_tree && ((job_rmode != RMODE_NONE) || job_q[J_ALIBI_BIT]);
 
   key_t dim;
   key_t page_size;
@@ -344,8 +344,8 @@ module hh_seq_chk #(
   key_t mask_last;
   always_comb begin
     node = key_t'(job_qpos) - prefix;
-    mask_first = job_rope_tree ? '0 : node;
-    mask_last = job_rope_tree ? key_t'(job_tsize) - 1 : node + key_t'(job_tokens) - 1;
+    mask_first = job_all_nodes ? '0 : node;
+    mask_last = job_all_nodes ? key_t'(job_tsize) - 1 : node + key_t'(job_tokens) - 1;
   end
 
   a_tree_burst :
@@ -448,7 +448,7 @@ module hh_seq_chk #(
 
   c_rope_tree_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
-    seq_pass_push && job_rope_tree && !seq_rec[R_EMPTY_BIT] && (job_tsize > 7'd8));
+    seq_pass_push && job_all_nodes && !seq_rec[R_EMPTY_BIT] && (job_tsize > 7'd8));
 
   c_fp4_nv_pass :
   cover property (@(posedge clk) disable iff (!rst_n)

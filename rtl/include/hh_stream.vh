@@ -113,8 +113,9 @@ localparam R_MADDR_LSB = R_WINDOW_LSB + POS_W;
 localparam R_TOKEN_LSB = R_MADDR_LSB + ADDR_W;
 localparam R_TOKEN_W = TOKENS_W - 1;  // token of a row, 0 to 7
 // The bitmap burst starts at R_MADDR, with R_MLEN beats minus one, and R_MWORD is
-// the word of token 0 in it. A RoPE tree pass reads every node's word from the
-// record's first one, any other tree pass only the words of its rows.
+// the word of token 0 in it. A RoPE tree pass and a tree pass with ALiBi read every
+// node's word from the record's first one, any other tree pass only the words of
+// its rows.
 localparam R_MWORD_LSB = R_TOKEN_LSB + NUM_ROWS * R_TOKEN_W;
 localparam R_MWORD_W = 6;
 localparam R_MLEN_LSB = R_MWORD_LSB + R_MWORD_W;

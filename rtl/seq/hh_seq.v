@@ -124,7 +124,7 @@ module hh_seq #(
   wire seq_is_part = (seq_type == JOB_PARTITION);
   wire seq_is_merge = (seq_type == JOB_MERGE);
   wire seq_is_tree = (seq_tsize != {TSIZE_W{1'b0}});
-  wire seq_rope_tree = seq_is_tree && (seq_rmode != RMODE_NONE);
+  wire seq_all_nodes = seq_is_tree && ((seq_rmode != RMODE_NONE) || seq_alibi);
 
   // Page shift is 4 to 6 and the head-dimension shift 6 to 8.
   wire [2:0] seq_page_shift = 3'd4 + {1'b0, seq_ps};
@@ -212,7 +212,7 @@ module hh_seq #(
       seq_pos_s2[i*POS_W+:POS_W] <= seq_is_tree ? seq_prefix_s1
           : seq_qpos + {{(POS_W - TOKENS_W) {1'b0}}, seq_token_s1[i*TOKENS_W+:TOKENS_W]};
     end
-    if (seq_rope_tree) begin
+    if (seq_all_nodes) begin
       seq_tree_maddr_s2 <= {seq_mrec, {NODE_W{1'b0}}, {MASK_WORD_LOG2{1'b0}}};
       seq_tree_mword_s2 <= seq_node;
       seq_tree_mlen_s2  <= seq_last_node[NODE_W-1:2];
