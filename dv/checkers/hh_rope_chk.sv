@@ -1,41 +1,45 @@
-// Bound assertions of hh_rope: one item out per cycle, banks, write rules, key order and phases.
+// Bound assertions of hh_rope: paths, banks, write rules, key order, phases and positions.
 module hh_rope_chk #(
     parameter DOT_WIDTH = 128
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         deq_rope_cfg_we,
-    input logic         deq_rope_cfg_bank,
-    input logic [  1:0] deq_rope_cfg_mode,
-    input logic [  1:0] deq_rope_cfg_dim,
-    input logic [  1:0] deq_rope_cfg_hd,
-    input logic [ 23:0] deq_rope_cfg_kfirst,
-    input logic         deq_rope_cfg_tree,
-    input logic [ 23:0] deq_rope_cfg_prefix,
-    input logic [  6:0] deq_rope_cfg_tsize,
-    input logic         deq_rope_f_we,
-    input logic         deq_rope_f_bank,
-    input logic [  4:0] deq_rope_f_beat,
-    input logic [255:0] deq_rope_f_data,
-    input logic         deq_rope_map_we,
-    input logic         deq_rope_map_bank,
-    input logic [  3:0] deq_rope_map_beat,
-    input logic [255:0] deq_rope_map_data,
-    input logic         deq_k_valid,
-    input logic [  1:0] deq_k_kind,
-    input logic [  1:0] deq_k_tag,
-    input logic [ 23:0] deq_k_pos,
-    input logic         deq_k_chunk,
-    input logic         rope_k_valid,
-    input logic [  1:0] rope_k_kind,
-    input logic [  1:0] rope_k_tag,
-    input logic         path_take,
-    input logic         path_long,
-    input logic         path_bank,
-    input logic         path_next,
-    input logic         in_tree_key,
-    input logic [ 24:0] in_offset,
-    input logic [  6:0] delta_s1
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    deq_rope_cfg_we,
+    input logic                    deq_rope_cfg_bank,
+    input logic [             1:0] deq_rope_cfg_mode,
+    input logic [             1:0] deq_rope_cfg_dim,
+    input logic [             1:0] deq_rope_cfg_hd,
+    input logic [            23:0] deq_rope_cfg_kfirst,
+    input logic                    deq_rope_cfg_tree,
+    input logic                    deq_rope_cfg_alibi,
+    input logic [            23:0] deq_rope_cfg_prefix,
+    input logic [             6:0] deq_rope_cfg_tsize,
+    input logic                    deq_rope_f_we,
+    input logic                    deq_rope_f_bank,
+    input logic [             4:0] deq_rope_f_beat,
+    input logic [           255:0] deq_rope_f_data,
+    input logic                    deq_rope_map_we,
+    input logic                    deq_rope_map_bank,
+    input logic [             3:0] deq_rope_map_beat,
+    input logic [           255:0] deq_rope_map_data,
+    input logic                    deq_k_valid,
+    input logic [             1:0] deq_k_kind,
+    input logic [             1:0] deq_k_tag,
+    input logic [            23:0] deq_k_pos,
+    input logic                    deq_k_chunk,
+    input logic [DOT_WIDTH*18-1:0] deq_k_elem,
+    input logic                    rope_k_valid,
+    input logic [             1:0] rope_k_kind,
+    input logic [             1:0] rope_k_tag,
+    input logic [            23:0] rope_k_position,
+    input logic [DOT_WIDTH*27-1:0] rope_k_elem,
+    input logic                    path_take,
+    input logic                    path_long,
+    input logic                    path_bank,
+    input logic                    path_next,
+    input logic                    in_tree_key,
+    input logic [            24:0] in_offset,
+    input logic [             6:0] delta_s1
 );
 
   `include "hh_pipe.vh"
@@ -186,6 +190,7 @@ module hh_rope_chk #(
   logic [1:0] cfg_hd_c[2];
   logic [23:0] cfg_kfirst_c[2];
   logic cfg_tree_c[2];
+  logic cfg_alibi_c[2];
   logic [23:0] cfg_prefix_c[2];
   logic [6:0] cfg_tsize_c[2];
   logic [47:0] freq_c[2][128];
@@ -197,6 +202,7 @@ module hh_rope_chk #(
       cfg_hd_c[deq_rope_cfg_bank] <= deq_rope_cfg_hd;
       cfg_kfirst_c[deq_rope_cfg_bank] <= deq_rope_cfg_kfirst;
       cfg_tree_c[deq_rope_cfg_bank] <= deq_rope_cfg_tree;
+      cfg_alibi_c[deq_rope_cfg_bank] <= deq_rope_cfg_alibi;
       cfg_prefix_c[deq_rope_cfg_bank] <= deq_rope_cfg_prefix;
       cfg_tsize_c[deq_rope_cfg_bank] <= deq_rope_cfg_tsize;
     end
@@ -210,9 +216,12 @@ module hh_rope_chk #(
     end
   end
 
+  // A pass takes the long path for RoPE, and for the key positions of a tree
+  // with ALiBi.
   a_path_choice :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_start |-> path_take == (cfg_mode_c[path_next] != 2'd0))
+      in_start |-> path_take == ((cfg_mode_c[path_next] != 2'd0) ||
+      (cfg_tree_c[path_next] && cfg_alibi_c[path_next])))
   else $error("START takes the wrong path");
 
   // KEY ORDER
@@ -227,6 +236,9 @@ module hh_rope_chk #(
   logic [23:0] key_phase_pos[KEY_RING];  // phase positions of the latest keys
   wire start_cross = (cfg_mode_c[path_next] == 2'd2) && (cfg_hd_c[path_next] == 2'd2) &&
       (cfg_dim_c[path_next] == 2'd0);
+  // A tree pass with ALiBi and without RoPE turns no pair
+  wire [7:0] start_pairs = (cfg_mode_c[path_next] == 2'd0) ? 8'd0 :
+      8'((32 << cfg_hd_c[path_next]) >> cfg_dim_c[path_next]);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_due  <= 1'b0;
@@ -235,7 +247,7 @@ module hh_rope_chk #(
       if (in_start) begin
         pass_wide  <= (cfg_hd_c[path_next] == 2'd2);
         pass_cross <= start_cross;
-        pass_pairs <= (32 << cfg_hd_c[path_next]) >> cfg_dim_c[path_next];
+        pass_pairs <= start_pairs;
         next_pos   <= cfg_kfirst_c[path_next];
         pass_keys  <= 0;
       end
@@ -304,6 +316,66 @@ module hh_rope_chk #(
         cfg_prefix_c[path_bank],
         cfg_tsize_c[path_bank]
     );
+
+  // KEY POSITIONS AND PLAIN ELEMENTS
+  // A key leaves with its phase position on the long path and with its own
+  // position on the short one. A long pass without RoPE leaves every element as
+  // the short path maps it: sign kept, exponent sign-extended from 9 to 10 bits,
+  // magnitude zero-extended from 8 to 16 bits.
+  function automatic logic [26:0] widened(logic [17:0] element);
+    return {element[17], element[16], element[16:8], 8'd0, element[7:0]};
+  endfunction
+
+  logic plain_hist[ROPE_LAT];
+  logic [23:0] position_hist[ROPE_LAT];
+  logic [DOT_WIDTH*18-1:0] elem_hist[ROPE_LAT];
+  always_ff @(posedge clk) begin
+    plain_hist[0] <= in_data && path_take && (cfg_mode_c[path_bank] == 2'd0);
+    position_hist[0] <= (in_data && path_take) ? phase_position(path_bank, deq_k_pos) : 24'd0;
+    elem_hist[0] <= deq_k_elem;
+    for (int t = 1; t < ROPE_LAT; t++) begin
+      plain_hist[t] <= plain_hist[t-1];
+      position_hist[t] <= position_hist[t-1];
+      elem_hist[t] <= elem_hist[t-1];
+    end
+  end
+
+  wire out_data = rope_k_valid && (rope_k_kind == KIND_DATA_C);
+  wire [23:0] want_position = path_long ? position_hist[ROPE_LAT-1] : deq_k_pos;
+
+  a_key_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((live > ROPE_LAT) && out_data) |-> rope_k_position == want_position)
+  else
+    $error(
+        "key leaves at position %0d, expected %0d",
+        $sampled(
+            rope_k_position
+        ),
+        $sampled(
+            want_position
+        )
+    );
+
+  logic [DOT_WIDTH-1:0] plain_bad;
+  always_comb begin
+    for (int e = 0; e < DOT_WIDTH; e++) begin
+      plain_bad[e] = rope_k_elem[27*e+:27] !== widened(elem_hist[ROPE_LAT-1][18*e+:18]);
+    end
+  end
+
+  a_plain_elements :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((live > ROPE_LAT) && path_long && plain_hist[ROPE_LAT-1]) |-> plain_bad == '0)
+  else
+    $error(
+        "element %0d of a long pass without RoPE was changed", first_element($sampled(plain_bad))
+    );
+
+  function automatic int first_element(logic [DOT_WIDTH-1:0] elements);
+    for (int e = 0; e < DOT_WIDTH; e++) if (elements[e]) return e;
+    return -1;
+  endfunction
 
   // WRITES LANDED
   // A bitmap beat reaches the depth table one cycle after it arrives, and a

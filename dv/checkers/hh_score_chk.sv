@@ -1,4 +1,4 @@
-// Bound assertions of hh_score: latency, marker order, records, query-bank use and the attend rule.
+// Bound assertions of hh_score: latency, marker order, records, query banks, attend rule, positions.
 module hh_score_chk #(
     parameter NUM_ROWS = 8
 ) (
@@ -13,6 +13,7 @@ module hh_score_chk #(
     input logic [            1:0] deq_k_kind,
     input logic [            1:0] deq_k_tag,
     input logic [           23:0] deq_k_pos,
+    input logic [           23:0] deq_k_position,
     input logic                   deq_k_chunk,
     input logic                   deq_k_last,
     input logic [   NUM_ROWS-1:0] deq_tree_we,
@@ -21,6 +22,7 @@ module hh_score_chk #(
     input logic [            1:0] score_kind,
     input logic [            1:0] score_tag,
     input logic [   NUM_ROWS-1:0] score_attend,
+    input logic [           23:0] score_position,
     input logic                   score_bank_q,
     input logic                   score_bank_next_q,
     input logic [   NUM_ROWS-1:0] score_rows_q,
@@ -89,6 +91,31 @@ module hh_score_chk #(
   a_chunk_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
     deq_k_valid |-> (open_key == (in_data && deq_k_chunk)));
+
+  // KEY POSITIONS
+  // Both chunks of a key carry its position, and its score item leaves with it.
+  a_chunk_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (in_data && deq_k_chunk) |-> (deq_k_position == $past(
+      deq_k_position
+  )));
+
+  logic [23:0] position_delayed[SCORE_LAT];
+  always_ff @(posedge clk) begin
+    position_delayed[0] <= deq_k_position;
+    for (int t = 1; t < SCORE_LAT; t++) position_delayed[t] <= position_delayed[t-1];
+  end
+
+  a_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (history && score_valid && (score_kind == KIND_DATA_C)) |->
+      (score_position == position_delayed[SCORE_LAT-1]))
+  else
+    $error(
+        "score item at position %0d, its key entered at %0d",
+        score_position,
+        position_delayed[SCORE_LAT-1]
+    );
 
   // RECORDS AND BANKS
   a_start_has_record :

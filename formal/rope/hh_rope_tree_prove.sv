@@ -9,6 +9,7 @@ module hh_rope_tree_prove (
     input [  1:0] cfg_hd,
     input [ 23:0] cfg_kfirst,
     input         cfg_tree,
+    input         cfg_alibi,
     input [ 23:0] cfg_prefix,
     input [  6:0] cfg_tsize,
     input         f_we,
@@ -52,6 +53,7 @@ module hh_rope_tree_prove (
       .deq_rope_cfg_hd    (cfg_hd),
       .deq_rope_cfg_kfirst(cfg_kfirst),
       .deq_rope_cfg_tree  (cfg_tree),
+      .deq_rope_cfg_alibi (cfg_alibi),
       .deq_rope_cfg_prefix(cfg_prefix),
       .deq_rope_cfg_tsize (cfg_tsize),
       .deq_rope_f_we      (f_we),
@@ -75,6 +77,7 @@ module hh_rope_tree_prove (
       .rope_k_kind        (),
       .rope_k_tag         (),
       .rope_k_pos         (),
+      .rope_k_position    (),
       .rope_k_chunk       (),
       .rope_k_last        (),
       .rope_k_elem        (),
@@ -89,6 +92,7 @@ module hh_rope_tree_prove (
   wire path_take = dut.path_take;
   wire path_bank = dut.path_bank;
   wire path_next = dut.path_next;
+  wire [23:0] key_position = dut.key_position;
   wire lane_step = dut.g_lane[LANE].u_lane.key_en;
   wire lane_bank = dut.g_lane[LANE].u_lane.key_bank;
   wire lane_slot = dut.g_lane[LANE].u_lane.key_slot;
@@ -122,6 +126,7 @@ module hh_rope_tree_prove (
   reg [1:0] set_hd[0:1];
   reg [23:0] set_kfirst[0:1];
   reg set_tree[0:1];
+  reg set_alibi[0:1];
   reg [23:0] set_prefix[0:1];
   reg [6:0] set_tsize[0:1];
   reg [1:0] set_valid;  // written since reset
@@ -135,6 +140,7 @@ module hh_rope_tree_prove (
       set_hd[cfg_bank]     <= cfg_hd;
       set_kfirst[cfg_bank] <= cfg_kfirst;
       set_tree[cfg_bank]   <= cfg_tree;
+      set_alibi[cfg_bank]  <= cfg_alibi;
       set_prefix[cfg_bank] <= cfg_prefix;
       set_tsize[cfg_bank]  <= cfg_tsize;
     end
@@ -163,11 +169,13 @@ module hh_rope_tree_prove (
 
   // PASSES
   // A pass is open from START to END, and the gate waits ROPE_LAT cycles after the
-  // END of a RoPE pass. The bank of the pass is busy until then.
+  // END of a long pass. The bank of the pass is busy until then. A tree pass with
+  // ALiBi takes the long path without RoPE, and its lanes do not turn.
   wire item_start = k_valid && (k_kind == KIND_START);
   wire item_end = k_valid && (k_kind == KIND_END);
   wire key_in = path_take && (k_kind == KIND_DATA);
   wire pass_rope = (set_mode[path_bank] != RMODE_NONE);
+  wire pass_long_bank = pass_rope || (set_tree[path_bank] && set_alibi[path_bank]);
 
   reg pass_open;
   reg [4:0] drain;
@@ -372,6 +380,7 @@ module hh_rope_tree_prove (
   wire step_tree = tree_key_of(pos_s2);
   wire step_sel = step_tree && (path_bank == sel_bank) && (step_offset[5:0] == sel_node);
   wire step_checked = !step_tree || step_sel;
+  wire arrive_checked = !arrive_tree || arrive_sel;
   wire [5:0] sel_want = depth_of(sel_bits, set_tsize[sel_bank]);
   wire [6:0] step_delta = step_tree ? ({1'b0, sel_want} - {1'b0, step_offset[5:0]}) : 7'd0;
   wire [PHASE_W-1:0] step_delta_ext = {{(PHASE_W - 7) {step_delta[6]}}, step_delta};
@@ -444,10 +453,15 @@ module hh_rope_tree_prove (
   // PROPERTIES
   // Every key of a RoPE pass steps the lane once, two cycles after it arrives, at
   // the reference's position for the pass's bank, with the key's delta, and the
-  // phase is the accumulator plus delta x F.
+  // phase is the accumulator plus delta x F. A key of a long pass without RoPE
+  // steps nothing. Every key of a long pass enters the side record with its
+  // position, PREFIX + c_m - 1 for a tree key and p for any other.
+  wire [23:0] arrive_position = arrive_tree ? (set_prefix[path_bank] + {18'd0, sel_want}) : k_pos;
+
   always @(*) begin
     if (rst_n && started_q) begin
-      assert (lane_step == key_s2);
+      assert (lane_step == (key_s2 && pass_rope));
+      if (key_in && arrive_checked) assert (key_position == arrive_position);
       if (lane_step) begin
         assert ((lane_bank == path_bank) && !lane_slot);
         assert (ref_pos[step_entry] == pos_s2);
@@ -459,7 +473,7 @@ module hh_rope_tree_prove (
   end
 
   // INVARIANTS
-  wire pass_long = pass_open && pass_rope;
+  wire pass_long = pass_open && pass_long_bank;
   wire [1:0] pass_entry = {path_bank, 1'b0};
   wire [7:0] pass_pairs = (8'd32 << set_hd[path_bank]) >> set_dim[path_bank];
 
@@ -473,6 +487,7 @@ module hh_rope_tree_prove (
           assert (dut.cfg_hd_q[b] == set_hd[b]);
           assert (dut.cfg_kfirst_q[b] == set_kfirst[b]);
           assert (dut.cfg_tree_q[b] == set_tree[b]);
+          assert (dut.cfg_alibi_q[b] == set_alibi[b]);
           assert (dut.cfg_prefix_q[b] == set_prefix[b]);
           assert (dut.cfg_tsize_q[b] == set_tsize[b]);
           assert ((set_mode[b] != 2'd3) && (set_dim[b] != 2'd3) && !set_hd[b][1]);
@@ -482,7 +497,7 @@ module hh_rope_tree_prove (
       assert (dut.u_path.path_long_q == pass_long);
       if (busy_any) begin
         assert (set_valid[path_bank] && !set_fresh[path_bank]);
-        if (pass_rope) begin
+        if (pass_long_bank) begin
           assert (dut.pass_tree_q == set_tree[path_bank]);
           assert (dut.pass_prefix_q == set_prefix[path_bank]);
           assert (dut.pass_inter_q == (set_mode[path_bank] == RMODE_INTERLEAVED));
@@ -495,8 +510,8 @@ module hh_rope_tree_prove (
       // Keys in flight
       assert (dut.data_s1 == key_s1);
       assert (dut.data_s2 == key_s2);
-      if (key_s1) assert (busy_any && pass_rope && (pos_s1 == next_pos - 1'b1));
-      if (key_s2) assert (busy_any && pass_rope && (pos_s2 == next_pos - 1'b1 - key_s1));
+      if (key_s1) assert (busy_any && pass_long_bank && (pos_s1 == next_pos - 1'b1));
+      if (key_s2) assert (busy_any && pass_long_bank && (pos_s2 == next_pos - 1'b1 - key_s1));
       if (key_s2 && step_checked) assert (dut.delta_s2 == step_delta);
       if (key_s1 && !key_s2) assert (drain <= ROPE_LAT - 1);
       // The node's depth

@@ -11,6 +11,7 @@ module hh_rope #(
     deq_rope_cfg_hd,
     deq_rope_cfg_kfirst,
     deq_rope_cfg_tree,
+    deq_rope_cfg_alibi,
     deq_rope_cfg_prefix,
     deq_rope_cfg_tsize,
     deq_rope_f_we,
@@ -34,6 +35,7 @@ module hh_rope #(
     rope_k_kind,
     rope_k_tag,
     rope_k_pos,
+    rope_k_position,
     rope_k_chunk,
     rope_k_last,
     rope_k_elem,
@@ -62,6 +64,7 @@ module hh_rope #(
   input [HD_W-1:0] deq_rope_cfg_hd;
   input [POS_W-1:0] deq_rope_cfg_kfirst;
   input deq_rope_cfg_tree;
+  input deq_rope_cfg_alibi;
   input [POS_W-1:0] deq_rope_cfg_prefix;
   input [TSIZE_W-1:0] deq_rope_cfg_tsize;
 
@@ -93,6 +96,7 @@ module hh_rope #(
   output [KIND_W-1:0] rope_k_kind;
   output [TAG_W-1:0] rope_k_tag;
   output [POS_W-1:0] rope_k_pos;
+  output [POS_W-1:0] rope_k_position;  // p_k of a key chunk
   output rope_k_chunk;
   output rope_k_last;
   output [DOT_WIDTH*KEY_W-1:0] rope_k_elem;
@@ -105,6 +109,7 @@ module hh_rope #(
   reg [HD_W-1:0] cfg_hd_q[0:1];
   reg [POS_W-1:0] cfg_kfirst_q[0:1];
   reg cfg_tree_q[0:1];
+  reg cfg_alibi_q[0:1];
   reg [POS_W-1:0] cfg_prefix_q[0:1];
   reg [TSIZE_W-1:0] cfg_tsize_q[0:1];
 
@@ -120,6 +125,8 @@ module hh_rope #(
       cfg_hd_q[1]     <= {HD_W{1'b0}};
       cfg_tree_q[0]   <= 1'b0;
       cfg_tree_q[1]   <= 1'b0;
+      cfg_alibi_q[0]  <= 1'b0;
+      cfg_alibi_q[1]  <= 1'b0;
       cfg_prefix_q[0] <= {POS_W{1'b0}};
       cfg_prefix_q[1] <= {POS_W{1'b0}};
     end else if (deq_rope_cfg_we) begin
@@ -127,6 +134,7 @@ module hh_rope #(
       cfg_dim_q[deq_rope_cfg_bank]    <= deq_rope_cfg_dim;
       cfg_hd_q[deq_rope_cfg_bank]     <= deq_rope_cfg_hd;
       cfg_tree_q[deq_rope_cfg_bank]   <= deq_rope_cfg_tree;
+      cfg_alibi_q[deq_rope_cfg_bank]  <= deq_rope_cfg_alibi;
       cfg_prefix_q[deq_rope_cfg_bank] <= deq_rope_cfg_prefix;
     end
   end
@@ -139,11 +147,18 @@ module hh_rope #(
   end
 
   // PATH AND BANK COUNT
+  // A tree pass with ALiBi takes the long path for its key positions even without
+  // RoPE. Its lanes do not turn, so its elements leave as the short path maps them.
+  wire [1:0] bank_long;
+  wire [POS_W-1:0] key_position;
   wire path_start;
   wire path_take;
   wire path_bank;
   wire path_next;
   wire path_long;
+
+  assign bank_long[0] = (cfg_mode_q[0] != RMODE_NONE) || (cfg_tree_q[0] && cfg_alibi_q[0]);
+  assign bank_long[1] = (cfg_mode_q[1] != RMODE_NONE) || (cfg_tree_q[1] && cfg_alibi_q[1]);
 
   hh_rope_path u_path (
       .clk             (clk),
@@ -156,7 +171,8 @@ module hh_rope #(
       .deq_k_last      (deq_k_last),
       .deq_k_scale     (deq_k_scale),
       .deq_k_nonfinite (deq_k_nonfinite),
-      .bank_rope       ({cfg_mode_q[1] != RMODE_NONE, cfg_mode_q[0] != RMODE_NONE}),
+      .key_position    (key_position),
+      .bank_long       (bank_long),
       .path_start      (path_start),
       .path_take       (path_take),
       .path_bank       (path_bank),
@@ -166,6 +182,7 @@ module hh_rope #(
       .rope_k_kind     (rope_k_kind),
       .rope_k_tag      (rope_k_tag),
       .rope_k_pos      (rope_k_pos),
+      .rope_k_position (rope_k_position),
       .rope_k_chunk    (rope_k_chunk),
       .rope_k_last     (rope_k_last),
       .rope_k_scale    (rope_k_scale),
@@ -252,6 +269,11 @@ module hh_rope #(
   wire in_tree_key = pass_tree_q && !in_offset[POS_W] && (in_offset[POS_W-1:RNODE_W] == 0);
   wire [RDELTA_W-1:0] in_delta = in_tree_key ?
       ({1'b0, in_depth} - {1'b0, in_offset[RNODE_W-1:0]}) : {RDELTA_W{1'b0}};
+
+  // KEY POSITION
+  // PREFIX + c_m - 1 for a tree key, the key's own position for every other key.
+  assign key_position = (in_data && in_tree_key) ?
+      (pass_prefix_q + {{(POS_W - RNODE_W) {1'b0}}, in_depth}) : deq_k_pos;
 
   // INPUT REGISTERS
   // Chunks enter the lanes from the second register, so that half pairs across the

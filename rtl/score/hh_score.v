@@ -23,6 +23,7 @@ module hh_score #(
     deq_k_kind,
     deq_k_tag,
     deq_k_pos,
+    deq_k_position,
     deq_k_chunk,
     deq_k_last,
     deq_k_elem,
@@ -34,7 +35,8 @@ module hh_score #(
     score_s,
     score_attend,
     score_qnonfinite,
-    score_knonfinite
+    score_knonfinite,
+    score_position
 );
 
   `include "hh_defs.vh"
@@ -71,6 +73,7 @@ module hh_score #(
   input [KIND_W-1:0] deq_k_kind;
   input [TAG_W-1:0] deq_k_tag;
   input [POS_W-1:0] deq_k_pos;
+  input [POS_W-1:0] deq_k_position;  // p_k of the key
   input deq_k_chunk;
   input deq_k_last;
   input [DOT_WIDTH*KEY_W-1:0] deq_k_elem;
@@ -85,6 +88,7 @@ module hh_score #(
   output [NUM_ROWS-1:0] score_attend;
   output [NUM_ROWS-1:0] score_qnonfinite;
   output score_knonfinite;
+  output [POS_W-1:0] score_position;
 
   // STAGE BUDGET
   localparam IN_LAT = 1;  // key chunk register
@@ -103,16 +107,17 @@ module hh_score #(
   localparam [QSEL_W-1:0] ONE_SEL = 1;
 
   // SIDE PIPELINE RECORD
-  localparam SD_OUT_BIT = 0;  // item leaves as a score item
-  localparam SD_DATA_BIT = 1;  // chunk of a key
-  localparam SD_LAST_BIT = 2;
-  localparam SD_CHUNK_BIT = 3;
-  localparam SD_KIND_LSB = 4;
-  localparam SD_TAG_LSB = SD_KIND_LSB + KIND_W;
-  localparam SD_KNF_BIT = SD_TAG_LSB + TAG_W;
-  localparam SD_ATTEND_LSB = SD_KNF_BIT + 1;
-  localparam SD_QNF_LSB = SD_ATTEND_LSB + NUM_ROWS;
-  localparam SD_W = SD_QNF_LSB + NUM_ROWS;
+  localparam SIDE_OUT_BIT = 0;  // item leaves as a score item
+  localparam SIDE_DATA_BIT = 1;  // chunk of a key
+  localparam SIDE_LAST_BIT = 2;
+  localparam SIDE_CHUNK_BIT = 3;
+  localparam SIDE_KIND_LSB = 4;
+  localparam SIDE_TAG_LSB = SIDE_KIND_LSB + KIND_W;
+  localparam SIDE_KEY_NONFINITE_BIT = SIDE_TAG_LSB + TAG_W;
+  localparam SIDE_ATTEND_LSB = SIDE_KEY_NONFINITE_BIT + 1;
+  localparam SIDE_QUERY_NONFINITE_LSB = SIDE_ATTEND_LSB + NUM_ROWS;
+  localparam SIDE_POSITION_LSB = SIDE_QUERY_NONFINITE_LSB + NUM_ROWS;
+  localparam SIDE_W = SIDE_POSITION_LSB + POS_W;
 
   // RECORD FIELDS
   wire [HD_W-1:0] rec_hd = seq_score_rec[R_HD_LSB+:HD_W];
@@ -158,7 +163,7 @@ module hh_score #(
   reg [NUM_ROWS*POS_W-1:0] score_lo_q;
   reg [NUM_ROWS*POS_W-1:0] score_hi_q;
   reg score_bank_free_q;
-  reg score_knf_acc_q;
+  reg score_key_flag_q;  // a non-finite earlier chunk of the key
   reg score_sm_nonfinite_q;  // a non-finite softmax scale flags every row
   reg score_tree_q;
   reg [POS_W-1:0] score_prefix_q;
@@ -173,7 +178,7 @@ module hh_score #(
       score_mask0_q        <= {DOT_WIDTH{1'b0}};
       score_mask1_q        <= {DOT_WIDTH{1'b0}};
       score_bank_free_q    <= 1'b0;
-      score_knf_acc_q      <= 1'b0;
+      score_key_flag_q     <= 1'b0;
       score_sm_nonfinite_q <= 1'b0;
       score_tree_q         <= 1'b0;
     end else begin
@@ -189,7 +194,7 @@ module hh_score #(
       // The bank is read only by chunks before the END, so it is free once END is in.
       score_bank_free_q <= score_in_end;
       if (score_in_data) begin
-        score_knf_acc_q <= !deq_k_last && (score_knf_acc_q || deq_k_nonfinite);
+        score_key_flag_q <= !deq_k_last && (score_key_flag_q || deq_k_nonfinite);
       end
     end
   end
@@ -304,50 +309,51 @@ module hh_score #(
   );
 
   // SIDE PIPELINE
-  wire [SD_W-1:0] score_side_in;
-  assign score_side_in[SD_OUT_BIT] = deq_k_valid && (!score_in_data || deq_k_last);
-  assign score_side_in[SD_DATA_BIT] = score_in_data;
-  assign score_side_in[SD_LAST_BIT] = deq_k_last;
-  assign score_side_in[SD_CHUNK_BIT] = deq_k_chunk;
-  assign score_side_in[SD_KIND_LSB+:KIND_W] = deq_k_kind;
-  assign score_side_in[SD_TAG_LSB+:TAG_W] = deq_k_tag;
-  assign score_side_in[SD_KNF_BIT] = score_in_data && (score_knf_acc_q || deq_k_nonfinite);
-  assign score_side_in[SD_ATTEND_LSB+:NUM_ROWS] = score_in_attend & {NUM_ROWS{score_in_data}};
-  assign score_side_in[SD_QNF_LSB+:NUM_ROWS] =
+  wire [SIDE_W-1:0] score_side_in;
+  assign score_side_in[SIDE_OUT_BIT] = deq_k_valid && (!score_in_data || deq_k_last);
+  assign score_side_in[SIDE_DATA_BIT] = score_in_data;
+  assign score_side_in[SIDE_LAST_BIT] = deq_k_last;
+  assign score_side_in[SIDE_CHUNK_BIT] = deq_k_chunk;
+  assign score_side_in[SIDE_KIND_LSB+:KIND_W] = deq_k_kind;
+  assign score_side_in[SIDE_TAG_LSB+:TAG_W] = deq_k_tag;
+  assign score_side_in[SIDE_KEY_NONFINITE_BIT] = score_in_data && (score_key_flag_q || deq_k_nonfinite);
+  assign score_side_in[SIDE_ATTEND_LSB+:NUM_ROWS] = score_in_attend & {NUM_ROWS{score_in_data}};
+  assign score_side_in[SIDE_QUERY_NONFINITE_LSB+:NUM_ROWS] =
       score_query_nonfinite | (score_rows_q & {NUM_ROWS{score_sm_nonfinite_q}});
+  assign score_side_in[SIDE_POSITION_LSB+:POS_W] = deq_k_position;
 
   // Valid bits are reset, the rest of each record is not.
-  reg [1:0] score_side_ctl_q[1:SIDE_LAT];
-  reg [SD_W-1:SD_LAST_BIT] score_side_dat_q[1:SIDE_LAT];
+  reg [1:0] score_side_control_q[1:SIDE_LAT];
+  reg [SIDE_W-1:SIDE_LAST_BIT] score_side_data_q[1:SIDE_LAT];
   reg [FP32_W-1:0] score_scale_q[1:MUL_AT];
   integer t;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (t = 1; t <= SIDE_LAT; t = t + 1) begin
-        score_side_ctl_q[t] <= 2'b00;
+        score_side_control_q[t] <= 2'b00;
       end
     end else begin
-      score_side_ctl_q[1] <= score_side_in[SD_DATA_BIT:SD_OUT_BIT];
+      score_side_control_q[1] <= score_side_in[SIDE_DATA_BIT:SIDE_OUT_BIT];
       for (t = 2; t <= SIDE_LAT; t = t + 1) begin
-        score_side_ctl_q[t] <= score_side_ctl_q[t-1];
+        score_side_control_q[t] <= score_side_control_q[t-1];
       end
     end
   end
 
-  wire [NUM_ROWS-1:0] score_base_attend = score_side_dat_q[TREE_AT][SD_ATTEND_LSB+:NUM_ROWS];
-  reg [SD_W-1:SD_LAST_BIT] score_side_join;
+  wire [NUM_ROWS-1:0] score_base_attend = score_side_data_q[TREE_AT][SIDE_ATTEND_LSB+:NUM_ROWS];
+  reg [SIDE_W-1:SIDE_LAST_BIT] score_side_join;
   always @(*) begin
-    score_side_join = score_side_dat_q[TREE_AT];
-    score_side_join[SD_ATTEND_LSB+:NUM_ROWS] = score_base_attend & score_tree_keep;
+    score_side_join = score_side_data_q[TREE_AT];
+    score_side_join[SIDE_ATTEND_LSB+:NUM_ROWS] = score_base_attend & score_tree_keep;
   end
 
   always @(posedge clk) begin
-    score_side_dat_q[1] <= score_side_in[SD_W-1:SD_LAST_BIT];
+    score_side_data_q[1] <= score_side_in[SIDE_W-1:SIDE_LAST_BIT];
     for (t = 2; t <= SIDE_LAT; t = t + 1) begin
       if (t == TREE_AT + 1) begin
-        score_side_dat_q[t] <= score_side_join;
+        score_side_data_q[t] <= score_side_join;
       end else begin
-        score_side_dat_q[t] <= score_side_dat_q[t-1];
+        score_side_data_q[t] <= score_side_data_q[t-1];
       end
     end
     score_scale_q[1] <= deq_k_scale;
@@ -356,10 +362,10 @@ module hh_score #(
     end
   end
 
-  wire [SD_W-1:0] score_at_comb = {score_side_dat_q[COMB_AT], score_side_ctl_q[COMB_AT]};
-  wire score_comb_data = score_at_comb[SD_DATA_BIT];
-  wire score_comb_first = score_comb_data && !score_at_comb[SD_LAST_BIT];
-  wire score_comb_pair = score_at_comb[SD_CHUNK_BIT];
+  wire [SIDE_W-1:0] score_at_comb = {score_side_data_q[COMB_AT], score_side_control_q[COMB_AT]};
+  wire score_comb_data = score_at_comb[SIDE_DATA_BIT];
+  wire score_comb_first = score_comb_data && !score_at_comb[SIDE_LAST_BIT];
+  wire score_comb_pair = score_at_comb[SIDE_CHUNK_BIT];
   wire [FP32_W-1:0] score_mul_scale = score_scale_q[MUL_AT];
 
   // ROWS
@@ -408,13 +414,14 @@ module hh_score #(
   endgenerate
 
   // OUTPUT
-  wire [SD_W-1:0] score_at_out = {score_side_dat_q[SIDE_LAT], score_side_ctl_q[SIDE_LAT]};
+  wire [SIDE_W-1:0] score_at_out = {score_side_data_q[SIDE_LAT], score_side_control_q[SIDE_LAT]};
 
-  assign score_valid      = score_at_out[SD_OUT_BIT];
-  assign score_kind       = score_at_out[SD_KIND_LSB+:KIND_W];
-  assign score_tag        = score_at_out[SD_TAG_LSB+:TAG_W];
-  assign score_attend     = score_at_out[SD_ATTEND_LSB+:NUM_ROWS];
-  assign score_qnonfinite = score_at_out[SD_QNF_LSB+:NUM_ROWS];
-  assign score_knonfinite = score_at_out[SD_KNF_BIT];
+  assign score_valid      = score_at_out[SIDE_OUT_BIT];
+  assign score_kind       = score_at_out[SIDE_KIND_LSB+:KIND_W];
+  assign score_tag        = score_at_out[SIDE_TAG_LSB+:TAG_W];
+  assign score_attend     = score_at_out[SIDE_ATTEND_LSB+:NUM_ROWS];
+  assign score_qnonfinite = score_at_out[SIDE_QUERY_NONFINITE_LSB+:NUM_ROWS];
+  assign score_knonfinite = score_at_out[SIDE_KEY_NONFINITE_BIT];
+  assign score_position   = score_at_out[SIDE_POSITION_LSB+:POS_W];
 
 endmodule

@@ -47,8 +47,11 @@ def pack(words, width):
 class Stream:
     """Cycle-stamped bank writes and key items, and the expected items."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, alibi_rng):
         self.rng = rng
+        # ALiBi bits come from a generator of their own, so that a seed's passes stay
+        # as they were up to its first tree pass with ALiBi.
+        self.alibi_rng = alibi_rng
         self.lines = []
         self.write_free = 0  # first cycle the write ports are free
         self.item_free = 4  # first cycle a key item may arrive
@@ -63,9 +66,10 @@ class Stream:
         self.write_free = cycle + 1
         return cycle
 
-    def item(self, cycle, long, kind, tag, pos, chunk, last, scale, nonfinite, elem_in, elem_out):
-        self.lines.append((cycle, 1, "K %d %d %d %d %d %d %d %08x %d %s %s" % (
-            cycle, long, kind, tag, pos, chunk, last, scale, nonfinite, elem_in, elem_out)))
+    def item(self, cycle, long, kind, tag, pos, chunk, last, scale, nonfinite, elem_in, elem_out,
+             position=0):
+        self.lines.append((cycle, 1, "K %d %d %d %d %d %d %d %d %08x %d %s %s" % (
+            cycle, long, kind, tag, pos, position, chunk, last, scale, nonfinite, elem_in, elem_out)))
         self.expected += 1
 
     def reset(self, cycle, length):
@@ -98,20 +102,24 @@ def rope_pass(st, spec):
     mode, dim, hd = spec["mode"], spec["dim"], spec["hd"]
     d = 64 << hd
     width = d >> dim
-    long = mode != P["RMODE_NONE"]
+    rope = mode != P["RMODE_NONE"]
     if spec.get("codes") is not None:
         spec["keys"] = len(spec["codes"])
         spec["kfirst"] = min(spec["kfirst"], POS_MAX + 1 - spec["keys"])
     keys = spec["keys"]
     kfirst = spec["kfirst"]
     tree, prefix, tsize = spec.get("tree", 0), spec.get("prefix", 0), spec.get("tsize", 0)
+    alibi = spec.get("alibi", 0)
+    # A tree pass with ALiBi takes the long path for its key positions, RoPE or not
+    long = rope or bool(tree and alibi)
 
     # Bank writes, after the END of the bank's previous pass has left
     earliest = st.end_left.get(n - 2, 0)
-    st.write(earliest, "C %d %d %d %d %d %d %d %d" % (bank, mode, dim, hd, kfirst, tree, prefix, tsize))
+    st.write(earliest, "C %d %d %d %d %d %d %d %d %d" % (bank, mode, dim, hd, kfirst, tree, alibi, prefix,
+                                                         tsize))
     steps = spec["steps"]
     if long:
-        beats = list(range(width // 8))
+        beats = list(range(width // 8)) if rope else []
         rng_py = random.Random(int(rng.integers(1 << 30)))
         rng_py.shuffle(beats)
         maps = list(range((tsize + 3) // 4)) if tree else []
@@ -143,7 +151,7 @@ def rope_pass(st, spec):
                 count = bin(int(spec["bitmaps"][m]) & below).count("1")
                 positions[k] = prefix + max(count, 1) - 1
     out = [sign.copy(), mag.copy(), exp.copy()]
-    if long and keys:
+    if rope and keys:
         phase = hh_arith.phases(positions, np.asarray([w & PHASE_MASK for w in steps[:width // 2]], np.int64))
         rot = hh_arith.rotate_key([part[:, :d] for part in (sign, mag, exp)], phase, mode, width)
         for part, new in zip(out, rot):
@@ -161,10 +169,13 @@ def rope_pass(st, spec):
     for k in range(keys):
         flag = int(rng.random() < 0.05)
         kscale = int(rng.integers(0, 1 << 32))
+        # The key leaves with its phase position on the long path, its own on the short
+        position = int(positions[k]) if long else int(kfirst + k)
         for c in range(chunks):
             lo = c * DOT
             st.item(t, long, KIND_DATA, tag, int(kfirst + k), c, int(c == chunks - 1), kscale, flag,
-                    pack(elem_in[k, lo:lo + DOT], P["DEC_W"]), pack(elem_out[k, lo:lo + DOT], P["KEY_W"]))
+                    pack(elem_in[k, lo:lo + DOT], P["DEC_W"]), pack(elem_out[k, lo:lo + DOT], P["KEY_W"]),
+                    position)
             t += 1
         t += int(rng.choice((0, 0, 0, 0, 1, 2))) if not spec.get("tight") else 0
     st.item(t, long, KIND_END, tag, 0, 0, 0, 0, 0, "0", "0")
@@ -217,7 +228,9 @@ def random_spec(rng, mode=None, tree=None, keys=None):
 
 def scenario_random(st, rng, count):
     for _ in range(count):
-        rope_pass(st, random_spec(rng))
+        spec = random_spec(rng)
+        spec["alibi"] = int(st.alibi_rng.random() < 0.5)
+        rope_pass(st, spec)
 
 
 def scenario_modes(st, rng):
@@ -229,6 +242,13 @@ def scenario_modes(st, rng):
                     spec = random_spec(rng, mode=mode, tree=bool(tree))
                     spec.update(hd=hd, dim=dim)
                     rope_pass(st, spec)
+    # Trees with ALiBi, with and without RoPE, and ALiBi without a tree
+    for mode in MODES:
+        for hd in range(3):
+            for tree in (0, 1):
+                spec = random_spec(rng, mode=mode, tree=bool(tree))
+                spec.update(hd=hd, alibi=1)
+                rope_pass(st, spec)
 
 
 def scenario_edges(st, rng):
@@ -297,13 +317,16 @@ def scenario_edges(st, rng):
 
 
 def scenario_alternate(st, rng, count):
-    """RoPE and plain passes back to back at the gate's pace, with rejected jobs
-    between them."""
+    """RoPE, plain and ALiBi passes back to back at the gate's pace, with rejected
+    jobs between them."""
     for k in range(count):
         mode = MODES[1 + k % 2] if k % 3 != 2 else P["RMODE_NONE"]
         spec = random_spec(rng, mode=mode, tree=(k % 4 == 1))
         spec["tight"] = True
         spec["job_end"] = True
+        # Trees with ALiBi at k = 5, 13, 21, 29 (without RoPE at 5 and 29), and plain
+        # passes with ALiBi and no tree at k = 2, 8, 14, 20, 26
+        spec["alibi"] = int(k % 8 == 5 or k % 6 == 2)
         rope_pass(st, spec)
         if k % 3 == 0:
             st.item(st.item_free, 0, KIND_JOB_END, int(rng.integers(0, 4)), 0, 0, 0, 0, 0, "0", "0")
@@ -358,7 +381,7 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    st = Stream(rng)
+    st = Stream(rng, np.random.default_rng((args.seed, 1)))
     if args.test == "random":
         scenario_random(st, rng, 60)
     elif args.test == "modes":

@@ -19,6 +19,7 @@ module tb;
   logic [1:0] cfg_hd;
   logic [POS_W-1:0] cfg_kfirst;
   logic cfg_tree;
+  logic cfg_alibi;
   logic [POS_W-1:0] cfg_prefix;
   logic [6:0] cfg_tsize;
   logic f_we;
@@ -42,6 +43,7 @@ module tb;
   logic [1:0] out_kind;
   logic [1:0] out_tag;
   logic [POS_W-1:0] out_pos;
+  logic [POS_W-1:0] out_position;
   logic out_chunk;
   logic out_last;
   logic [DOT*KEY_W-1:0] out_elem;
@@ -60,6 +62,7 @@ module tb;
       .deq_rope_cfg_hd    (cfg_hd),
       .deq_rope_cfg_kfirst(cfg_kfirst),
       .deq_rope_cfg_tree  (cfg_tree),
+      .deq_rope_cfg_alibi (cfg_alibi),
       .deq_rope_cfg_prefix(cfg_prefix),
       .deq_rope_cfg_tsize (cfg_tsize),
       .deq_rope_f_we      (f_we),
@@ -83,6 +86,7 @@ module tb;
       .rope_k_kind        (out_kind),
       .rope_k_tag         (out_tag),
       .rope_k_pos         (out_pos),
+      .rope_k_position    (out_position),
       .rope_k_chunk       (out_chunk),
       .rope_k_last        (out_last),
       .rope_k_elem        (out_elem),
@@ -96,6 +100,7 @@ module tb;
     logic [1:0] kind;
     logic [1:0] tag;
     logic [POS_W-1:0] pos;
+    logic [POS_W-1:0] position;
     logic chunk;
     logic last;
     logic [31:0] scale;
@@ -158,10 +163,10 @@ module tb;
       int n;
       n = $sscanf(line, "W %d %s", at, op);
       if (op == "C") begin
-        int bank, mode, dim, hd, kfirst, tree, prefix, tsize;
+        int bank, mode, dim, hd, kfirst, tree, alibi, prefix, tsize;
         if ($sscanf(
                 line,
-                "W %d C %d %d %d %d %d %d %d %d",
+                "W %d C %d %d %d %d %d %d %d %d %d",
                 at,
                 bank,
                 mode,
@@ -169,9 +174,10 @@ module tb;
                 hd,
                 kfirst,
                 tree,
+                alibi,
                 prefix,
                 tsize
-            ) != 9)
+            ) != 10)
           $fatal(1, "unparsed line: %s", line);
         cfg_we = 1'b1;
         cfg_bank = bank[0];
@@ -180,6 +186,7 @@ module tb;
         cfg_hd = hd[1:0];
         cfg_kfirst = kfirst[POS_W-1:0];
         cfg_tree = tree[0];
+        cfg_alibi = alibi[0];
         cfg_prefix = prefix[POS_W-1:0];
         cfg_tsize = tsize[6:0];
       end else if (op == "F") begin
@@ -204,26 +211,27 @@ module tb;
         $fatal(1, "unknown write: %s", line);
       end
     end else if (tag == "K") begin
-      int long_path, kind, ktag, pos, chunk, last, nf;
+      int long_path, kind, ktag, pos, position, chunk, last, nf;
       logic [31:0] scale;
       logic [DOT*DEC_W-1:0] elem_in;
       logic [DOT*KEY_W-1:0] elem_out;
       item_t item;
       if ($sscanf(
               line,
-              "K %d %d %d %d %d %d %d %h %d %h %h",
+              "K %d %d %d %d %d %d %d %d %h %d %h %h",
               at,
               long_path,
               kind,
               ktag,
               pos,
+              position,
               chunk,
               last,
               scale,
               nf,
               elem_in,
               elem_out
-          ) != 11)
+          ) != 12)
         $fatal(1, "unparsed line: %s", line);
       k_valid = 1'b1;
       k_kind = kind[1:0];
@@ -240,6 +248,7 @@ module tb;
         item.kind = kind[1:0];
         item.tag = ktag[1:0];
         item.pos = pos[POS_W-1:0];
+        item.position = position[POS_W-1:0];
         item.chunk = chunk[0];
         item.last = last[0];
         item.scale = scale;
@@ -284,6 +293,10 @@ module tb;
               want.scale !== out_scale || want.nonfinite !== out_nonfinite) begin
             $error("cycle %0d: item kind %0d due %0d: got kind %0d tag %0d pos %0d chunk %0d",
                    cycle, want.kind, want.due, out_kind, out_tag, out_pos, out_chunk);
+            errors++;
+          end else if (want.kind == 2'd0 && want.position !== out_position) begin
+            $error("cycle %0d: pos %0d chunk %0d: position %0d, model %0d", cycle, out_pos,
+                   out_chunk, out_position, want.position);
             errors++;
           end else if (want.kind == 2'd0 && want.elem !== out_elem) begin
             for (int e = 0; e < DOT; e++) begin
