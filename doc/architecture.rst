@@ -47,6 +47,8 @@ hh_rope      frequency and depth banks, key phases, pair rotators, path
              mux
 hh_score     query banks, dot-product array, score scaling, saturation,
              masking
+hh_logit     logit banks, soft cap (tanh unit and cap product) and ALiBi
+             bias per row, path mux
 hh_wgt       score differences, sigmoid and log-sigmoid units, exponential
              tail, substream recurrence, skip path, substream merge control,
              non-finite policy
@@ -99,6 +101,7 @@ decoded values                ``deq_v_*``      decoded chunk, scale      valid o
 rotated keys                  ``rope_k_*``     key chunk, scale          valid only
 query load                    ``deq_q_*``      one query beat            write only
 scores                        ``score_*``      8 scores, attend bits     valid only
+capped and biased scores      ``logit_*``      8 scores, attend bits     valid only
 weights                       ``wgt_*``        8 row operations          valid only
 state read-out                ``out_rd_*``     32 FP32 words of one row  valid/ready
 job done                      ``mrg_done_*``   tag and status            valid/ready
@@ -388,6 +391,101 @@ Path rule
   one is never overtaken. The gate sets each key's V delay from its pass's
   RoPE bit, ``V_DELAY`` plus ``ROPE_LAT`` for a RoPE pass. The bound checker
   asserts that no two items leave ``hh_rope`` in one cycle.
+
+Logit soft cap and bias
+-----------------------
+
+``hh_logit`` sits between ``hh_score`` and ``hh_wgt`` and applies the soft cap
+and the ALiBi bias of logit passes, the passes of jobs that set SOFTCAP or
+ALIBI. It sees every item of the score stream. Items of a logit pass, from
+its START to its END, take the long path of ``LOGIT_LAT`` (12) cycles, and
+every other item, JOB_END included, takes the short path, a mux with no
+register, so a job without logit keeps its scores and its timing bit for
+bit. ``hh_wgt`` takes the ``logit_*`` stream on its ``score_*`` ports.
+
+Each row has a tanh unit (``hh_logit_tanh``), a product of CAP and T(u), a
+bias unit (``hh_logit_bias``) and an adder, with the FP32 products and the
+adder split into three stages each. The bias does not depend on the score, so
+it is formed beside the tanh unit from the key's position and only its final
+add is in series. The distance D = p_k − p_q,r is formed as a magnitude and a
+sign, from both differences at once, and abs(D) < 2^24 fits the FP32
+significand, so its FP32 value is exact and the one rounding of m_r · D is
+that of the product. A pass without SOFTCAP takes u in place of the capped
+score, and a pass without ALIBI leaves with the capped score, each from a
+delay line beside the unit that it skips. ``hh_score`` carries each key's
+position p_k beside its scores (``score_position``), as ``hh_rope`` gives it.
+
+===== ==========================================================================
+cycle work
+===== ==========================================================================
+0     item arrives, path choice, score register
+1–5   tanh (five stages)
+4     distance p_k − p_q,r of each row
+5     exact FP32 value of the distance
+6–8   CAP · T(u) and m_r · D, products, normalization and rounding
+9–11  c + b, with c selected in cycle 9, ordering, alignment and rounding
+12    s' selected, the item leaves ``hh_logit``
+===== ==========================================================================
+
+Banks
+  ``hh_logit`` keeps two banks beside the query banks, and pass n uses bank
+  n mod 2, counted from every START whatever its path. A bank holds the pass's
+  settings, CAP, and each row's slope m_r and query position p_q,r, all in
+  flops. A non-finite flag is formed for CAP and for each slope as it is
+  written. ``hh_deq`` writes the banks through the ports below, after the
+  record beats of the pass have returned, and its ``deq_q_loaded`` waits
+  for them as it waits for the queries.
+
+  ============================ ===== ================================================
+  signal                       width meaning
+  ============================ ===== ================================================
+  ``deq_logit_cfg_we``         1     settings of one pass, for every pass record
+                                     that ``hh_deq`` handles
+  ``deq_logit_cfg_bank``       1     the pass's query bank
+  ``deq_logit_cfg_softcap``    1     SOFTCAP of the pass
+  ``deq_logit_cfg_alibi``      1     ALIBI of the pass
+  ``deq_logit_cap_we``         1     CAP of the pass
+  ``deq_logit_cap_bank``       1     the pass's query bank
+  ``deq_logit_cap``            32    CAP, bytes 0 to 3 of the logit record
+  ``deq_logit_slope_we``       8     slope of row r, one enable per row
+  ``deq_logit_slope_bank``     1     the pass's query bank
+  ``deq_logit_slope``          256   slope m_r of row r in bits [32 r + 31 : 32 r]
+  ``deq_logit_qpos_we``        8     query position of row r, one enable per row
+  ``deq_logit_qpos_bank``      1     the pass's query bank
+  ``deq_logit_qpos``           192   p_q,r of row r in bits [24 r + 23 : 24 r]
+  ``logit_bank_free``          1     output: the END of a pass leaves ``hh_logit``
+  ============================ ===== ================================================
+
+  The items of a pass read its bank until its END leaves. A START reads the
+  settings on arrival, a key reads the query positions in cycle 4, the slopes
+  and CAP in cycle 6, and the flags as it leaves. ``hh_logit`` therefore
+  pulses ``logit_bank_free`` in the cycle that a pass's END leaves it, on
+  either path, and ``hh_deq`` writes a logit bank, its settings included, only
+  after the pulse of the pass that last used it (SC-2). ``score_bank_free``
+  frees the query bank only, ``SCORE_LAT`` cycles earlier on the short path
+  and ``SCORE_LAT`` + ``LOGIT_LAT`` earlier on the long one.
+
+Non-finite values
+  In a SOFTCAP pass a non-finite CAP flags every row's query, and in an
+  ALIBI pass a non-finite slope flags its own row's query. ``hh_logit`` ORs
+  these flags into ``logit_qnonfinite`` for every item of a logit pass, and
+  ``hh_wgt`` poisons a flagged row that attends a key, as for a flagged
+  query. A CAP of a pass without SOFTCAP and the slopes of a pass without
+  ALIBI never flag.
+
+Path rule
+  At a START, ``hh_logit`` steps its bank and takes the long path when the
+  bank's settings name SOFTCAP or ALIBI. The START, the pass's keys and its
+  END take that path, and the path returns to short after the END. A marker
+  on the long path travels in a side pipeline of ``LOGIT_LAT`` stages beside
+  the rows. As in ``hh_rope``, the entry gate emits nothing after an END until
+  ``out_release``, so the unit is empty when the next item arrives, a
+  short-path item never overtakes a long-path one, and no two items leave in
+  one cycle. The gate sets each key's V delay to ``V_DELAY``, plus
+  ``ROPE_LAT`` when the pass takes ``hh_rope``'s long path, plus
+  ``LOGIT_LAT`` for a logit pass. The bound checker ``hh_logit_chk``
+  asserts these rules and the bank rule above, and the formal proof
+  ``hh_logit`` shows them at one row.
 
 Weights and substream merge
 ---------------------------

@@ -10,6 +10,7 @@
 -f rtl/deq/deq.f
 -f rtl/rope/rope.f
 -f rtl/score/score.f
+-f rtl/logit/logit.f
 -f rtl/wgt/wgt.f
 -f rtl/out/out.f
 -f rtl/mrg/mrg.f

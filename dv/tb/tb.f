@@ -12,6 +12,7 @@ dv/checkers/hh_deq_chk.sv
 dv/checkers/hh_rope_chk.sv
 dv/checkers/hh_rope_bank_chk.sv
 dv/checkers/hh_score_chk.sv
+dv/checkers/hh_logit_chk.sv
 dv/checkers/hh_out_chk.sv
 dv/checkers/hh_wgt_chk.sv
 dv/checkers/hh_wgt_row_chk.sv

@@ -11,6 +11,7 @@ localparam WGT_LAT = 12;  // score_* to wgt_* of the same key
 localparam SCORE_TREE_LAT = 2;  // key to tree_keep of hh_score_tree
 localparam ROPE_LAT = 12;  // deq_k_* to rope_k_* of the items of a RoPE pass
 localparam LOGIT_LAT = 12;  // score_* to logit_* of the items of a logit pass
+localparam TANH_LAT = 5;  // u to T(u) in hh_logit_tanh
 
 // Delay V so that its first chunk meets the key's weight item at hh_out.
 localparam V_DELAY = DEQ_K_LAT + SCORE_LAT + WGT_LAT - DEQ_V_LAT;

@@ -385,6 +385,7 @@ module hh_top #(
   wire deq_rope_cfg_tree;
   wire [POS_W-1:0] deq_rope_cfg_prefix;
   wire [TSIZE_W-1:0] deq_rope_cfg_tsize;
+  wire deq_rope_cfg_alibi;
   wire deq_rope_f_we;
   wire deq_rope_f_bank;
   wire [ROPE_FBEAT_W-1:0] deq_rope_f_beat;
@@ -394,11 +395,28 @@ module hh_top #(
   wire [ROPE_MBEAT_W-1:0] deq_rope_map_beat;
   wire [M_DATA_W-1:0] deq_rope_map_data;
 
+  // LOGIT BANKS
+  wire deq_logit_cfg_we;
+  wire deq_logit_cfg_bank;
+  wire deq_logit_cfg_softcap;
+  wire deq_logit_cfg_alibi;
+  wire deq_logit_cap_we;
+  wire deq_logit_cap_bank;
+  wire [FP32_W-1:0] deq_logit_cap;
+  wire [NUM_ROWS-1:0] deq_logit_slope_we;
+  wire deq_logit_slope_bank;
+  wire [NUM_ROWS*FP32_W-1:0] deq_logit_slope;
+  wire [NUM_ROWS-1:0] deq_logit_qpos_we;
+  wire deq_logit_qpos_bank;
+  wire [NUM_ROWS*POS_W-1:0] deq_logit_qpos;
+  wire logit_bank_free;
+
   // ROTATED KEYS
   wire rope_k_valid;
   wire [KIND_W-1:0] rope_k_kind;
   wire [TAG_W-1:0] rope_k_tag;
   wire [POS_W-1:0] rope_k_pos;
+  wire [POS_W-1:0] rope_k_position;
   wire rope_k_chunk;
   wire rope_k_last;
   wire [DOT_WIDTH*KEY_W-1:0] rope_k_elem;
@@ -413,6 +431,16 @@ module hh_top #(
   wire [NUM_ROWS-1:0] score_attend;
   wire [NUM_ROWS-1:0] score_qnonfinite;
   wire score_knonfinite;
+  wire [POS_W-1:0] score_position;
+
+  // CAPPED AND BIASED SCORES
+  wire logit_valid;
+  wire [KIND_W-1:0] logit_kind;
+  wire [TAG_W-1:0] logit_tag;
+  wire [NUM_ROWS*FP32_W-1:0] logit_s;
+  wire [NUM_ROWS-1:0] logit_attend;
+  wire [NUM_ROWS-1:0] logit_qnonfinite;
+  wire logit_knonfinite;
 
   // WEIGHTS
   wire wgt_valid;
@@ -870,6 +898,7 @@ module hh_top #(
       .deq_rope_cfg_tree  (deq_rope_cfg_tree),
       .deq_rope_cfg_prefix(deq_rope_cfg_prefix),
       .deq_rope_cfg_tsize (deq_rope_cfg_tsize),
+      .deq_rope_cfg_alibi (deq_rope_cfg_alibi),
       .deq_rope_f_we      (deq_rope_f_we),
       .deq_rope_f_bank    (deq_rope_f_bank),
       .deq_rope_f_beat    (deq_rope_f_beat),
@@ -878,6 +907,20 @@ module hh_top #(
       .deq_rope_map_bank  (deq_rope_map_bank),
       .deq_rope_map_beat  (deq_rope_map_beat),
       .deq_rope_map_data  (deq_rope_map_data),
+      .deq_logit_cfg_we     (deq_logit_cfg_we),
+      .deq_logit_cfg_bank   (deq_logit_cfg_bank),
+      .deq_logit_cfg_softcap(deq_logit_cfg_softcap),
+      .deq_logit_cfg_alibi  (deq_logit_cfg_alibi),
+      .deq_logit_cap_we     (deq_logit_cap_we),
+      .deq_logit_cap_bank   (deq_logit_cap_bank),
+      .deq_logit_cap        (deq_logit_cap),
+      .deq_logit_slope_we   (deq_logit_slope_we),
+      .deq_logit_slope_bank (deq_logit_slope_bank),
+      .deq_logit_slope      (deq_logit_slope),
+      .deq_logit_qpos_we    (deq_logit_qpos_we),
+      .deq_logit_qpos_bank  (deq_logit_qpos_bank),
+      .deq_logit_qpos       (deq_logit_qpos),
+      .logit_bank_free      (logit_bank_free),
       .kvf_k_valid        (kvf_k_valid),
       .kvf_k_kind         (kvf_k_kind),
       .kvf_k_tag          (kvf_k_tag),
@@ -928,6 +971,7 @@ module hh_top #(
       .deq_rope_cfg_tree  (deq_rope_cfg_tree),
       .deq_rope_cfg_prefix(deq_rope_cfg_prefix),
       .deq_rope_cfg_tsize (deq_rope_cfg_tsize),
+      .deq_rope_cfg_alibi (deq_rope_cfg_alibi),
       .deq_rope_f_we      (deq_rope_f_we),
       .deq_rope_f_bank    (deq_rope_f_bank),
       .deq_rope_f_beat    (deq_rope_f_beat),
@@ -949,6 +993,7 @@ module hh_top #(
       .rope_k_kind        (rope_k_kind),
       .rope_k_tag         (rope_k_tag),
       .rope_k_pos         (rope_k_pos),
+      .rope_k_position    (rope_k_position),
       .rope_k_chunk       (rope_k_chunk),
       .rope_k_last        (rope_k_last),
       .rope_k_elem        (rope_k_elem),
@@ -981,6 +1026,7 @@ module hh_top #(
       .deq_k_kind         (rope_k_kind),
       .deq_k_tag          (rope_k_tag),
       .deq_k_pos          (rope_k_pos),
+      .deq_k_position     (rope_k_position),
       .deq_k_chunk        (rope_k_chunk),
       .deq_k_last         (rope_k_last),
       .deq_k_elem         (rope_k_elem),
@@ -992,7 +1038,47 @@ module hh_top #(
       .score_s            (score_s),
       .score_attend       (score_attend),
       .score_qnonfinite   (score_qnonfinite),
-      .score_knonfinite   (score_knonfinite)
+      .score_knonfinite   (score_knonfinite),
+      .score_position     (score_position)
+  );
+
+  // SOFT CAP AND BIAS
+  // Every score item passes here. Items of passes without logit leave in the
+  // same cycle, unchanged.
+  hh_logit #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_logit (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .deq_logit_cfg_we     (deq_logit_cfg_we),
+      .deq_logit_cfg_bank   (deq_logit_cfg_bank),
+      .deq_logit_cfg_softcap(deq_logit_cfg_softcap),
+      .deq_logit_cfg_alibi  (deq_logit_cfg_alibi),
+      .deq_logit_cap_we     (deq_logit_cap_we),
+      .deq_logit_cap_bank   (deq_logit_cap_bank),
+      .deq_logit_cap        (deq_logit_cap),
+      .deq_logit_slope_we   (deq_logit_slope_we),
+      .deq_logit_slope_bank (deq_logit_slope_bank),
+      .deq_logit_slope      (deq_logit_slope),
+      .deq_logit_qpos_we    (deq_logit_qpos_we),
+      .deq_logit_qpos_bank  (deq_logit_qpos_bank),
+      .deq_logit_qpos       (deq_logit_qpos),
+      .logit_bank_free      (logit_bank_free),
+      .score_valid          (score_valid),
+      .score_kind           (score_kind),
+      .score_tag            (score_tag),
+      .score_s              (score_s),
+      .score_attend         (score_attend),
+      .score_qnonfinite     (score_qnonfinite),
+      .score_knonfinite     (score_knonfinite),
+      .score_position       (score_position),
+      .logit_valid          (logit_valid),
+      .logit_kind           (logit_kind),
+      .logit_tag            (logit_tag),
+      .logit_s              (logit_s),
+      .logit_attend         (logit_attend),
+      .logit_qnonfinite     (logit_qnonfinite),
+      .logit_knonfinite     (logit_knonfinite)
   );
 
   // WEIGHT RECURRENCE
@@ -1005,13 +1091,13 @@ module hh_top #(
       .seq_wgt_rec_valid(seq_wgt_rec_valid),
       .wgt_rec_pop      (wgt_rec_pop),
       .seq_wgt_rec      (seq_wgt_rec),
-      .score_valid      (score_valid),
-      .score_kind       (score_kind),
-      .score_tag        (score_tag),
-      .score_s          (score_s),
-      .score_attend     (score_attend),
-      .score_qnonfinite (score_qnonfinite),
-      .score_knonfinite (score_knonfinite),
+      .score_valid      (logit_valid),
+      .score_kind       (logit_kind),
+      .score_tag        (logit_tag),
+      .score_s          (logit_s),
+      .score_attend     (logit_attend),
+      .score_qnonfinite (logit_qnonfinite),
+      .score_knonfinite (logit_knonfinite),
       .wgt_valid        (wgt_valid),
       .wgt_kind         (wgt_kind),
       .wgt_tag          (wgt_tag),
