@@ -9,7 +9,8 @@ module M64_miter (
     deq_k_last,
     deq_k_scale,
     deq_k_nonfinite,
-    bank_rope
+    key_position,
+    bank_long
 );
 
   `include "hh_defs.vh"
@@ -24,7 +25,8 @@ module M64_miter (
   input deq_k_last;
   input [FP32_W-1:0] deq_k_scale;
   input deq_k_nonfinite;
-  input [1:0] bank_rope;
+  input [POS_W-1:0] key_position;
+  input [1:0] bank_long;
 
   // OUTPUTS OF BOTH COPIES
   wire gold_start, gate_start;
@@ -36,6 +38,7 @@ module M64_miter (
   wire [KIND_W-1:0] gold_kind, gate_kind;
   wire [TAG_W-1:0] gold_tag, gate_tag;
   wire [POS_W-1:0] gold_pos, gate_pos;
+  wire [POS_W-1:0] gold_position, gate_position;
   wire gold_chunk, gate_chunk;
   wire gold_last, gate_last;
   wire [FP32_W-1:0] gold_scale, gate_scale;
@@ -53,7 +56,8 @@ module M64_miter (
       .deq_k_last      (deq_k_last),
       .deq_k_scale     (deq_k_scale),
       .deq_k_nonfinite (deq_k_nonfinite),
-      .bank_rope       (bank_rope),
+      .key_position    (key_position),
+      .bank_long       (bank_long),
       .path_start      (gold_start),
       .path_take       (gold_take),
       .path_bank       (gold_bank),
@@ -63,6 +67,7 @@ module M64_miter (
       .rope_k_kind     (gold_kind),
       .rope_k_tag      (gold_tag),
       .rope_k_pos      (gold_pos),
+      .rope_k_position (gold_position),
       .rope_k_chunk    (gold_chunk),
       .rope_k_last     (gold_last),
       .rope_k_scale    (gold_scale),
@@ -81,7 +86,8 @@ module M64_miter (
       .deq_k_last      (deq_k_last),
       .deq_k_scale     (deq_k_scale),
       .deq_k_nonfinite (deq_k_nonfinite),
-      .bank_rope       (bank_rope),
+      .key_position    (key_position),
+      .bank_long       (bank_long),
       .path_start      (gate_start),
       .path_take       (gate_take),
       .path_bank       (gate_bank),
@@ -91,6 +97,7 @@ module M64_miter (
       .rope_k_kind     (gate_kind),
       .rope_k_tag      (gate_tag),
       .rope_k_pos      (gate_pos),
+      .rope_k_position (gate_position),
       .rope_k_chunk    (gate_chunk),
       .rope_k_last     (gate_last),
       .rope_k_scale    (gate_scale),
@@ -131,6 +138,7 @@ module M64_miter (
         assert (gold_kind == gate_kind);
         assert (gold_tag == gate_tag);
         assert (gold_pos == gate_pos);
+        assert (gold_position == gate_position);
         assert (gold_chunk == gate_chunk);
         assert (gold_last == gate_last);
         assert (gold_scale == gate_scale);
