@@ -14,7 +14,7 @@ import sys
 import tempfile
 import time
 
-UNITS = ["cmd", "seq", "bt", "kvf", "deq", "rope", "score", "wgt", "out", "mrg"]
+UNITS = ["cmd", "seq", "bt", "kvf", "deq", "rope", "score", "logit", "wgt", "out", "mrg"]
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "result"]
 
@@ -177,6 +177,8 @@ UNIT_TESTS = {
              "rope_read_errors", "rope_reset"],
     "score": ["tree_random_g1", "tree_window", "decode_fp8", "decode_int8", "decode_bf16", "dims",
               "window", "score_steps"],
+    "logit": ["logit_unit_random", "logit_unit_edges", "logit_unit_banks", "logit_decode",
+              "logit_tree_random_g1", "logit_alternate", "logit_nonfinite", "logit_sc2_heads"],
     "wgt": ["wgt_unit", "wgt_model", "dr1_substream", "score_steps", "nonfinite"],
     "out": ["decode_fp8", "dims", "nonfinite", "dr1_substream", "partition"],
     "mrg": ["decode_fp8", "partition", "zero_length", "nonfinite", "read_errors",
