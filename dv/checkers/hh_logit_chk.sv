@@ -38,6 +38,18 @@ module hh_logit_chk #(
 );
 
   `include "hh_pipe.vh"
+  `include "hh_arith.vh"
+
+  // STAGE BUDGET
+  // The rows' score register, tanh, cap product and bias add must fill the side
+  // pipeline exactly, or scores leave beside another item's markers.
+  localparam ROW_LAT = 1 + TANH_LAT + FP32_MUL_SPLIT_LAT + FP32_ADD_SPLIT_LAT;
+
+  initial begin
+    if (ROW_LAT != LOGIT_LAT) begin
+      $fatal(1, "hh_logit rows take %0d cycles, LOGIT_LAT is %0d", ROW_LAT, LOGIT_LAT);
+    end
+  end
 
   localparam logic [1:0] KIND_DATA_C = 2'd0;
   localparam logic [1:0] KIND_START_C = 2'd1;

@@ -150,6 +150,8 @@ module hh_deq_logit #(
   // SLOT WRITES
   // A pass slot is taken again only after its bank write, and its beats and
   // depths all arrive before that, so these writes never meet in one slot.
+  // CAP and slopes are cleared when the slot is taken, so that a pass whose beats
+  // never come (an aborted job) writes zeros, not stale or unknown values.
   always @(posedge clk) begin
     if (logit_capture) begin
       logit_slot_softcap_q[logit_capture_slot] <= rec_softcap;
@@ -158,6 +160,8 @@ module hh_deq_logit #(
       logit_slot_word_q[logit_capture_slot]    <= logit_row_word;
       logit_slot_base_q[logit_capture_slot]    <= rec_tree ? rec_prefix : rec_qpos;
       logit_slot_offset_q[logit_capture_slot]  <= logit_row_token;
+      logit_slot_cap_q[logit_capture_slot]     <= {FP32_W{1'b0}};
+      logit_slot_slope_q[logit_capture_slot]   <= {NUM_ROWS * FP32_W{1'b0}};
     end
     if (logit_cap_valid) begin
       logit_slot_cap_q[logit_beat_slot] <= logit_beat_data[0+:FP32_W];

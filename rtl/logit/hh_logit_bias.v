@@ -11,7 +11,8 @@ module hh_logit_bias (
 
   // The distance of two positions has abs(D) < 2^POS_W, which the 24-bit FP32
   // significand holds whole.
-  localparam [7:0] EXP_TOP = 8'd127 + POS_W - 1;  // exponent of a distance at bit POS_W - 1
+  localparam EXP_W = 8;  // FP32 exponent field
+  localparam [EXP_W-1:0] EXP_TOP = 8'd127 + POS_W - 1;  // exponent of a distance at bit POS_W - 1
   localparam ZEROS_W = 5;
 
   input clk;
@@ -52,7 +53,7 @@ module hh_logit_bias (
   // Implied one at bit POS_W - 1
   wire [POS_W-1:0] dist_norm = dist_mag_s1 << dist_zeros;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] dist_exp = EXP_TOP - {3'd0, dist_zeros};
+  wire [EXP_W-1:0] dist_exp = EXP_TOP - {{(EXP_W - ZEROS_W) {1'b0}}, dist_zeros};
 
   reg [FP32_W-1:0] dist_s2;
 

@@ -197,8 +197,9 @@ module hh_seq #(
   reg [R_MLEN_W-1:0] seq_tree_mlen_s2;
 
   // A tree job's first node is QPOS - PREFIX, below 64, and its record is 512-byte
-  // aligned, so the node's bitmap address needs no adder. A RoPE tree pass reads
-  // the words of all N nodes, which give the positions of its tree keys.
+  // aligned, so the node's bitmap address needs no adder. A RoPE tree pass and a
+  // tree pass with ALiBi read the words of all N nodes, which give the positions of
+  // its tree keys.
   wire [NODE_W-1:0] seq_node = seq_qpos[NODE_W-1:0] - seq_prefix_s1[NODE_W-1:0];
   /* verilator lint_off UNUSEDSIGNAL */  // lanes of the last words
   wire [NODE_W-1:0] seq_last_word = {{(NODE_W - 2) {1'b0}}, seq_node[1:0]}
