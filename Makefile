@@ -82,9 +82,11 @@ elab:
 
 # TESTS
 # The longest runs start first, so that none of them is left running alone at the
-# end. perf_prefill, perf_tree_g8 and ring_index_wrap took about two minutes of
-# CPU time each, and the other perf tests up to one minute.
-TEST_FIRST ?= ^perf_prefill$$ ^perf_tree_g8$$ ^ring_index_wrap$$ ^perf_
+# end. perf_prefill, perf_tree_g8, the three prefills with a soft cap or ALiBi
+# and ring_index_wrap took two to five minutes of CPU time each, and the other
+# perf tests up to one minute.
+TEST_FIRST ?= ^perf_prefill$$ ^perf_tree_g8$$ ^perf_softcap_prefill$$ ^perf_alibi_prefill$$ \
+  ^perf_rope_softcap_prefill$$ ^ring_index_wrap$$ ^perf_
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
 	  --build $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" --seeds-per-test $(SEEDS_PER_TEST) \

@@ -71,7 +71,7 @@ module hh_cover_chk #(
     rope_in_chunk,
     rope_in_elem,
     rope_in_nonfinite,
-    rope_bank_rope,
+    rope_bank_long,
     rope_start,
     rope_take,
     rope_bank,
@@ -109,7 +109,25 @@ module hh_cover_chk #(
     sburst_done,
     sburst_split,
     sburst_addr,
-    sburst_tag
+    sburst_tag,
+    logit_cfg_we,
+    logit_cfg_bank,
+    logit_cfg_softcap,
+    logit_cfg_alibi,
+    logit_cap_we,
+    logit_cap,
+    logit_slope_we,
+    logit_slope,
+    logit_qpos_we,
+    logit_qpos_bank,
+    logit_qpos,
+    score_position,
+    logit_valid,
+    logit_kind,
+    logit_s,
+    logit_attend,
+    logit_qnonfinite,
+    logit_knonfinite
 );
 
   `include "hh_defs.vh"
@@ -201,7 +219,7 @@ module hh_cover_chk #(
   input logic rope_in_chunk;
   input logic [DOT_WIDTH*DEC_W-1:0] rope_in_elem;
   input logic rope_in_nonfinite;
-  input logic [1:0] rope_bank_rope;  // hh_rope_path
+  input logic [1:0] rope_bank_long;  // hh_rope_path
   input logic rope_start;
   input logic rope_take;
   input logic rope_bank;
@@ -240,6 +258,24 @@ module hh_cover_chk #(
   input logic sburst_split;
   input logic [ADDR_W-1:0] sburst_addr;
   input logic [TAG_W-1:0] sburst_tag;
+  input logic logit_cfg_we;  // hh_deq writes of the logit banks
+  input logic logit_cfg_bank;
+  input logic logit_cfg_softcap;
+  input logic logit_cfg_alibi;
+  input logic logit_cap_we;
+  input logic [FP32_W-1:0] logit_cap;
+  input logic [NUM_ROWS-1:0] logit_slope_we;
+  input logic [NUM_ROWS*FP32_W-1:0] logit_slope;
+  input logic [NUM_ROWS-1:0] logit_qpos_we;
+  input logic logit_qpos_bank;
+  input logic [NUM_ROWS*POS_W-1:0] logit_qpos;
+  input logic [POS_W-1:0] score_position;  // hh_logit's input
+  input logic logit_valid;  // hh_logit's output
+  input logic [KIND_W-1:0] logit_kind;
+  input logic [NUM_ROWS*FP32_W-1:0] logit_s;
+  input logic [NUM_ROWS-1:0] logit_attend;
+  input logic [NUM_ROWS-1:0] logit_qnonfinite;
+  input logic logit_knonfinite;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -540,7 +576,7 @@ module hh_cover_chk #(
   cover property (rope_key && rope_in_nonfinite && rope_nonfinite_rotated);
 
   // PATH SWITCH BETWEEN CONSECUTIVE PASSES (RP-1)
-  wire  start_long = rope_bank_rope[rope_next];
+  wire  start_long = rope_bank_long[rope_next];
   logic last_long_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_long_q <= 1'b0;
@@ -752,6 +788,236 @@ module hh_cover_chk #(
   cover property (sburst_done && fp4_tag_q[sburst_tag] && sburst_split &&
                   sburst_addr[11:8] == 4'hF);
 
+  // LOGIT JOBS
+  wire job_softcap = cmd_job[J_SOFTCAP_BIT];
+  wire job_alibi = cmd_job[J_ALIBI_BIT];
+  wire job_logit = job_take && (job_softcap || job_alibi);
+  wire job_tree = cmd_job[J_TSIZE_LSB+:TSIZE_W] != '0;
+
+  c_logit_softcap :
+  cover property (job_logit && !job_alibi);
+  c_logit_alibi :
+  cover property (job_logit && !job_softcap);
+  c_logit_both :
+  cover property (job_logit && job_softcap && job_alibi);
+  c_logit_decode :
+  cover property (job_logit && job_type == JOB_DECODE);
+  c_logit_prefill :
+  cover property (job_logit && job_type == JOB_PREFILL && !job_tree);
+  c_logit_partition :
+  cover property (job_logit && job_type == JOB_PARTITION);
+  c_logit_tree_alibi :
+  cover property (job_logit && job_tree && job_alibi && job_rmode == RMODE_NONE);
+  c_logit_tree_alibi_rope :
+  cover property (job_logit && job_tree && job_alibi && job_rmode != RMODE_NONE);
+  c_logit_rope :
+  cover property (job_logit && job_rmode != RMODE_NONE);
+  c_logit_fp4 :
+  cover property (job_logit && job_dtype == DTYPE_FP4);
+
+  // A reset while a logit job is in flight, kept as for RoPE jobs
+  logic logit_job_open_q = 1'b0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) logit_job_open_q <= 1'b0;
+    else if (job_logit) logit_job_open_q <= 1'b1;
+    else if (cmd_m_wvalid && mp_cmd_wready) logit_job_open_q <= 1'b0;
+  end
+
+  c_logit_reset_in_job :
+  cover property (@(posedge clk) disable iff (1'b0) !rst_n && logit_job_open_q);
+
+  // CAP AND SLOPES AS HH_DEQ WRITES THEM
+  localparam FP32_EXP_LSB = 23;
+  localparam FP32_EXP_W = 8;
+  localparam [FP32_EXP_W-1:0] FP32_EXP_SPECIAL = 8'hFF;
+  wire [FP32_EXP_W-1:0] cap_exp = logit_cap[FP32_EXP_LSB+:FP32_EXP_W];
+  wire cap_fraction = logit_cap[FP32_EXP_LSB-1:0] != '0;
+
+  c_logit_cap_zero :
+  cover property (logit_cap_we && cap_exp == '0 && !cap_fraction);
+  c_logit_cap_subnormal :
+  cover property (logit_cap_we && cap_exp == '0 && cap_fraction);
+  c_logit_cap_negative :
+  cover property (logit_cap_we && logit_cap[FP32_W-1] && cap_exp != '0 &&
+                  cap_exp != FP32_EXP_SPECIAL);
+  c_logit_cap_nan :
+  cover property (logit_cap_we && cap_exp == FP32_EXP_SPECIAL && cap_fraction);
+  c_logit_cap_infinite :
+  cover property (logit_cap_we && cap_exp == FP32_EXP_SPECIAL && !cap_fraction);
+
+  logic slope_nonfinite;
+  logic slope_zero;
+  logic slope_subnormal;
+  logic slope_largest;
+  always_comb begin
+    slope_nonfinite = 1'b0;
+    slope_zero = 1'b0;
+    slope_subnormal = 1'b0;
+    slope_largest = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      logic [FP32_W-1:0] slope;
+      slope = logit_slope[r*FP32_W+:FP32_W];
+      if (logit_slope_we[r]) begin
+        if (slope[FP32_EXP_LSB+:FP32_EXP_W] == FP32_EXP_SPECIAL) slope_nonfinite = 1'b1;
+        if (slope[FP32_W-2:0] == '0) slope_zero = 1'b1;
+        if (slope[FP32_EXP_LSB+:FP32_EXP_W] == '0 && slope[FP32_EXP_LSB-1:0] != '0)
+          slope_subnormal = 1'b1;
+        if (slope[FP32_W-2:0] == 31'h7F7F_FFFF) slope_largest = 1'b1;
+      end
+    end
+  end
+
+  c_logit_slope_nonfinite :
+  cover property (slope_nonfinite);
+  c_logit_slope_zero :
+  cover property (slope_zero);
+  c_logit_slope_subnormal :
+  cover property (slope_subnormal);
+  c_logit_slope_largest :
+  cover property (slope_largest);
+  // Slopes of a row group that come from two beats of the record
+  c_logit_slopes_all_rows :
+  cover property (logit_slope_we == '1);
+
+  // QUERY POSITIONS NEAR BOTH ENDS
+  localparam [POS_W-1:0] POS_TOP = {POS_W{1'b1}} - POS_W'(1024);
+  logic qpos_top;
+  logic qpos_zero;
+  always_comb begin
+    qpos_top  = 1'b0;
+    qpos_zero = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (logit_qpos_we[r] && logit_qpos[r*POS_W+:POS_W] >= POS_TOP) qpos_top = 1'b1;
+      if (logit_qpos_we[r] && logit_qpos[r*POS_W+:POS_W] == '0) qpos_zero = 1'b1;
+    end
+  end
+
+  c_logit_qpos_top :
+  cover property (qpos_top);
+  c_logit_qpos_zero :
+  cover property (qpos_zero);
+
+  // BANKS OF HH_LOGIT
+  // The settings and query positions of both banks as hh_deq writes them, and the
+  // bank of the pass at hh_logit's input, counted from every START as hh_logit does.
+  logic bank_logit_q[2];
+  logic bank_alibi_q[2];
+  logic [NUM_ROWS*POS_W-1:0] bank_qpos_q[2];
+  logic logit_next_q;
+  logic logit_bank_q;
+  logic pass_logit_q;
+  logic pass_alibi_q;
+  logic last_logit_q;
+  wire in_start = score_valid && score_kind == KIND_START;
+  wire start_logit = bank_logit_q[logit_next_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_logit_q[0] <= 1'b0;
+      bank_logit_q[1] <= 1'b0;
+      bank_alibi_q[0] <= 1'b0;
+      bank_alibi_q[1] <= 1'b0;
+      logit_next_q <= 1'b0;
+      logit_bank_q <= 1'b0;
+      pass_logit_q <= 1'b0;
+      pass_alibi_q <= 1'b0;
+      last_logit_q <= 1'b0;
+    end else begin
+      if (logit_cfg_we) begin
+        bank_logit_q[logit_cfg_bank] <= logit_cfg_softcap || logit_cfg_alibi;
+        bank_alibi_q[logit_cfg_bank] <= logit_cfg_alibi;
+      end
+      if (in_start) begin
+        logit_next_q <= !logit_next_q;
+        logit_bank_q <= logit_next_q;
+        pass_logit_q <= start_logit;
+        pass_alibi_q <= bank_alibi_q[logit_next_q];
+        last_logit_q <= pass_logit_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (logit_qpos_we[r])
+        bank_qpos_q[logit_qpos_bank][r*POS_W+:POS_W] <= logit_qpos[r*POS_W+:POS_W];
+    end
+  end
+
+  c_logit_pass_after_plain :
+  cover property (in_start && start_logit && !pass_logit_q);
+  c_plain_pass_after_logit :
+  cover property (in_start && !start_logit && pass_logit_q);
+  c_logit_pass_after_logit :
+  cover property (in_start && start_logit && pass_logit_q);
+  c_logit_bank_0 :
+  cover property (in_start && start_logit && !logit_next_q);
+  c_logit_bank_1 :
+  cover property (in_start && start_logit && logit_next_q);
+  // Three passes in a row that change kind twice, so both banks switch path
+  c_logit_plain_logit :
+  cover property (in_start && !start_logit && pass_logit_q && !last_logit_q);
+
+  // KEY POSITIONS AND DISTANCES AT HH_LOGIT'S INPUT
+  // A key whose position lies past its row's query position is attended only by a
+  // tree row whose bitmap names a deeper node.
+  wire  in_key = score_valid && score_kind == KIND_DATA && pass_logit_q;
+  logic distance_far;
+  logic distance_positive;
+  always_comb begin
+    distance_far = 1'b0;
+    distance_positive = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      logic [POS_W:0] distance;
+      distance = {1'b0, score_position} - {1'b0, bank_qpos_q[logit_bank_q][r*POS_W+:POS_W]};
+      if (score_attend[r] && distance[POS_W] && distance[POS_W-1:0] <= POS_W'(1 << (POS_W - 1)))
+        distance_far = 1'b1;
+      if (score_attend[r] && !distance[POS_W] && distance[POS_W-1:0] != '0)
+        distance_positive = 1'b1;
+    end
+  end
+
+  c_logit_key_top :
+  cover property (in_key && score_position >= POS_TOP);
+  c_logit_key_zero :
+  cover property (in_key && score_position == '0 && score_attend != '0);
+  // Query positions are written for ALiBi passes alone
+  c_logit_distance_far :
+  cover property (in_key && pass_alibi_q && distance_far);
+  c_logit_distance_positive :
+  cover property (in_key && pass_alibi_q && distance_positive);
+
+  // SCORES LEAVING HH_LOGIT
+  logic out_saturated;
+  always_comb begin
+    out_saturated = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (logit_attend[r] && logit_s[r*FP32_W+:FP32_W-1] == 31'h7F7F_FFFF) out_saturated = 1'b1;
+    end
+  end
+
+  // The pass at hh_logit's output, its bank counted from every START that leaves
+  logic out_next_q;
+  logic out_logit_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_next_q  <= 1'b0;
+      out_logit_q <= 1'b0;
+    end else if (logit_valid && logit_kind == KIND_START) begin
+      out_next_q  <= !out_next_q;
+      out_logit_q <= bank_logit_q[out_next_q];
+    end
+  end
+
+  c_logit_score_saturated :
+  cover property (logit_valid && logit_kind == KIND_DATA && out_logit_q && out_saturated);
+  c_logit_row_flagged :
+  cover property (logit_valid && logit_kind == KIND_DATA && (logit_qnonfinite & logit_attend) != '0
+                  && (logit_attend & ~logit_qnonfinite) != '0);
+  c_logit_flags_beside_key :
+  cover property (logit_valid && logit_kind == KIND_DATA && logit_knonfinite &&
+                  (logit_qnonfinite & logit_attend) != '0);
+
   // NON-FINITE KEY OVER A QUERY GROUP
   c_nonfinite_key_group :
   cover property (score_valid && score_kind == KIND_DATA && score_knonfinite && (&score_attend));
@@ -829,6 +1095,8 @@ module hh_cover_chk #(
   cover property (cmpl_write && cmpl_code == ERR_MASK_READ);
   c_code_rope_read :
   cover property (cmpl_write && cmpl_code == ERR_ROPE_READ);
+  c_code_logit_read :
+  cover property (cmpl_write && cmpl_code == ERR_LOGIT_READ);
 
   // MALFORMED-DESCRIPTOR SUB-CODES
   c_subcode_opcode :
@@ -883,6 +1151,10 @@ module hh_cover_chk #(
   cover property (cmpl_malformed && cmpl_subcode == MAL_ROPE_JOB);
   c_subcode_rope_range :
   cover property (cmpl_malformed && cmpl_subcode == MAL_ROPE_RANGE);
+  c_subcode_logit_job :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_LOGIT_JOB);
+  c_subcode_logit_range :
+  cover property (cmpl_malformed && cmpl_subcode == MAL_LOGIT_RANGE);
 
 endmodule
 
@@ -936,11 +1208,11 @@ bind hh_top hh_cover_chk #(
     .score_hi(u_score.score_hi_q),
     .score_prefix(u_score.score_prefix_q),
     .score_bitmap(u_score.score_row_bitmap),
-    .tree_beat_valid(u_deq.u_qload.u_tree.tree_beat_valid),
-    .tree_beat_keep(u_deq.u_qload.u_tree.tree_beat_keep),
-    .tree_beat_hit(u_deq.u_qload.u_tree.tree_hit),
-    .tree_beat_lane(u_deq.u_qload.u_tree.tree_lane),
-    .tree_beat_below(u_deq.u_qload.u_tree.tree_beat_below),
+    .tree_beat_valid(u_deq.u_tree.tree_beat_valid),
+    .tree_beat_keep(u_deq.u_tree.tree_beat_keep),
+    .tree_beat_hit(u_deq.u_tree.tree_hit),
+    .tree_beat_lane(u_deq.u_tree.tree_lane),
+    .tree_beat_below(u_deq.u_tree.tree_beat_below),
     .rope_cfg_we(deq_rope_cfg_we),
     .rope_cfg_bank(deq_rope_cfg_bank),
     .rope_cfg_mode(deq_rope_cfg_mode),
@@ -958,7 +1230,7 @@ bind hh_top hh_cover_chk #(
     .rope_in_chunk(deq_k_chunk),
     .rope_in_elem(deq_k_elem),
     .rope_in_nonfinite(deq_k_nonfinite),
-    .rope_bank_rope(u_rope.u_path.bank_rope),
+    .rope_bank_long(u_rope.u_path.bank_long),
     .rope_start(u_rope.u_path.path_start),
     .rope_take(u_rope.u_path.path_take),
     .rope_bank(u_rope.u_path.path_bank),
@@ -996,5 +1268,23 @@ bind hh_top hh_cover_chk #(
     .sburst_done(u_kvf.u_scale.ar_done),
     .sburst_split(u_kvf.u_scale.split),
     .sburst_addr(u_kvf.u_scale.addr_q),
-    .sburst_tag(u_kvf.u_scale.tag_q)
+    .sburst_tag(u_kvf.u_scale.tag_q),
+    .logit_cfg_we(deq_logit_cfg_we),
+    .logit_cfg_bank(deq_logit_cfg_bank),
+    .logit_cfg_softcap(deq_logit_cfg_softcap),
+    .logit_cfg_alibi(deq_logit_cfg_alibi),
+    .logit_cap_we(deq_logit_cap_we),
+    .logit_cap(deq_logit_cap),
+    .logit_slope_we(deq_logit_slope_we),
+    .logit_slope(deq_logit_slope),
+    .logit_qpos_we(deq_logit_qpos_we),
+    .logit_qpos_bank(deq_logit_qpos_bank),
+    .logit_qpos(deq_logit_qpos),
+    .score_position(score_position),
+    .logit_valid(logit_valid),
+    .logit_kind(logit_kind),
+    .logit_s(logit_s),
+    .logit_attend(logit_attend),
+    .logit_qnonfinite(logit_qnonfinite),
+    .logit_knonfinite(logit_knonfinite)
 );

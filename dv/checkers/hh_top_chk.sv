@@ -501,9 +501,9 @@ module hh_top_chk (
     else $error("completion for descriptor %0d, head at %0d", dindex, dring_head);
     a_cmpl_fields :
     assert (entry[M_DATA_W-1:64] == '0 && entry[23:18] == '0 && entry[47:40] == '0 &&
-            entry[C_ERROR_BIT] == (code != ERR_NONE) && code <= ERR_ROPE_READ &&
+            entry[C_ERROR_BIT] == (code != ERR_NONE) && code <= ERR_LOGIT_READ &&
             (subcode == MAL_NONE || code == ERR_DESC_MALFORMED) &&
-            (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_ROPE_RANGE)))
+            (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_LOGIT_RANGE)))
     else $error("completion %0d has bad fields: %h", cmpl_count, entry[63:0]);
     cmpl_seen = 1'b1;
     cmpl_code = code;
@@ -571,6 +571,16 @@ module hh_top_chk (
 
   c_rope_range_check :
   cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_ROPE_RANGE);
+
+  // Logit records: a record read error and both logit parse checks
+  c_logit_read :
+  cover property (@(posedge clk) cmpl_seen && cmpl_code == ERR_LOGIT_READ);
+
+  c_logit_job_check :
+  cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_LOGIT_JOB);
+
+  c_logit_range_check :
+  cover property (@(posedge clk) cmpl_seen && cmpl_subcode == MAL_LOGIT_RANGE);
 
   c_pool_last_page :
   cover property (@(posedge clk) axk_arvalid && axk_arready &&

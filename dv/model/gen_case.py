@@ -613,7 +613,7 @@ def scenario_malformed(seed):
         "MAL_ADDR_RANGE": dict(bt_addr=1 << 48),
         "MAL_SLICE_STRIDE": dict(kvheads=2, kvfirst=7),
         "MAL_SCALE_STRIDE": dict(smode=P["SMODE_TOKEN"], kvheads=1, kvfirst=4),
-        "MAL_RESERVED": dict(rsvd7=1),
+        "MAL_RESERVED": dict(rsvd7b=1),
     }
     for name, fields in bad.items():
         desc = case.job(seq, group=2)
@@ -1357,6 +1357,11 @@ from gen_fp4_faults import SCENARIOS as FP4_FAULT_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(FP4_SCENARIOS)
 SCENARIOS.update(FP4_FAULT_SCENARIOS)
+
+# SCENARIOS OF SOFT CAP AND ALIBI
+from gen_logit import SCENARIOS as LOGIT_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(LOGIT_SCENARIOS)
 
 
 def build(name, seed=None):

@@ -96,9 +96,9 @@ def rejected_descriptors(case):
                                     part_pages=8, part_count=8, kvfirst=60, kvheads=5,
                                     tindex=index)),
 
-        # 16 RESERVED: word 7 bits 7:6 and 15
-        ("MAL_RESERVED", short, dict(prefill, rsvd7=1)),
-        ("MAL_RESERVED", short, dict(prefill, rsvd7=2)),
+        # 16 RESERVED: word 7 bit 15, word 1 bits 31:28
+        ("MAL_RESERVED", short, dict(prefill, rsvd7b=1)),
+        ("MAL_RESERVED", short, dict(prefill, rsvd1=4)),
         ("MAL_RESERVED", short, dict(partition, rsvd7b=1)),
         ("MAL_RESERVED", short, dict(opcode=DECODE, group=4, rsvd7b=1)),
         ("MAL_ADDR_RANGE", short, dict(prefill, bt_addr=1 << 48, rsvd7b=1)),
@@ -106,7 +106,7 @@ def rejected_descriptors(case):
         # 17 TREE_SIZE
         ("MAL_TREE_SIZE", short, dict(prefill, tsize=65, qpos=136)),
         ("MAL_TREE_SIZE", short, dict(partition, tsize=127, qpos=192)),
-        ("MAL_RESERVED", short, dict(prefill, tsize=65, qpos=136, rsvd7=3)),
+        ("MAL_RESERVED", short, dict(prefill, tsize=65, qpos=136, rsvd1=3)),
 
         # 18 TREE_JOB on decode and merge
         ("MAL_TREE_JOB", short, dict(opcode=DECODE, group=4, tsize=8)),

@@ -153,7 +153,7 @@ module tb_hbm_rd #(
         burst.id   = int'(arid);
         burst.len  = int'(arlen);
         burst.beat = 0;
-        burst.due  = cycle + read_latency(PORT);
+        burst.due  = cycle + burst_latency(PORT, burst.addr, BEAT_BYTES * (burst.len + 1));
         burst.held = burst.addr <= hold_hi &&
             burst.addr + longint'(burst.len + 1) * BEAT_BYTES > hold_lo;
         if (burst.held) burst.due = cycle + hold_cycles;

@@ -247,7 +247,8 @@ module tb_host (
         REG_CRING_CONS, REG_KPOOL_BASE_LO, REG_KPOOL_BASE_HI, REG_VPOOL_BASE_LO,
         REG_VPOOL_BASE_HI, REG_POOL_PAGES, REG_PAGE_STRIDE, REG_KSCALE_BASE_LO,
         REG_KSCALE_BASE_HI, REG_VSCALE_BASE_LO, REG_VSCALE_BASE_HI, REG_SCALE_STRIDE,
-        REG_WDOG_LIMIT, REG_MASK_BASE_LO, REG_MASK_BASE_HI, REG_ROPE_BASE_LO, REG_ROPE_BASE_HI};
+        REG_WDOG_LIMIT, REG_MASK_BASE_LO, REG_MASK_BASE_HI, REG_ROPE_BASE_LO, REG_ROPE_BASE_HI,
+        REG_LOGIT_BASE_LO, REG_LOGIT_BASE_HI};
   endfunction
 
   // With +overlap_reads a write to such a register goes out together with a read of
@@ -343,6 +344,8 @@ module tb_host (
       REG_MASK_BASE_HI: mask_base[47:32] = value[15:0];
       REG_ROPE_BASE_LO: rope_base[31:0] = value & 32'hFFFF_F000;
       REG_ROPE_BASE_HI: rope_base[47:32] = value[15:0];
+      REG_LOGIT_BASE_LO: logit_base[31:0] = value & 32'hFFFF_F000;
+      REG_LOGIT_BASE_HI: logit_base[47:32] = value[15:0];
       default: ;
     endcase
   endtask
@@ -377,6 +380,7 @@ module tb_host (
     vscale_base = 0;
     mask_base = '0;
     rope_base = '0;
+    logit_base = '0;
     jobs_reset();
   endtask
 
@@ -537,6 +541,16 @@ module tb_host (
         phase_cycle.push_back(addr);
         phase_min.push_back(latency[0]);
         phase_max.push_back(latency[1]);
+      end else if (word == "latrange") begin
+        if ($sscanf(
+                lines[i], "%s %h %h %d %d", word, low, high, latency[0], latency[1]
+            ) != 5 || latency[0] > latency[1]) begin
+          fail({"bad line: ", lines[i]});
+        end
+        lat_lo.push_back(low);
+        lat_hi.push_back(high);
+        lat_min.push_back(latency[0]);
+        lat_max.push_back(latency[1]);
       end else if (word == "reorder") begin
         void'($sscanf(lines[i], "%s %d", word, number));
         reorder = (number != 0);

@@ -212,6 +212,27 @@ package tb_pkg;
     return draw_range(stream, low, high);
   endfunction
 
+  // LATENCY RANGES
+  // Reads touching [lat_lo[i], lat_hi[i]] draw their latency from lat_min[i] to lat_max[i]
+  // in place of the case's range, the first matching range counting.
+  longint unsigned lat_lo[$];
+  longint unsigned lat_hi[$];
+  int unsigned lat_min[$];
+  int unsigned lat_max[$];
+
+  // Latency of a read burst of the given span, drawn from the stream in any case so that a
+  // range leaves the draws of the other bursts as they were.
+  function automatic int unsigned burst_latency(int unsigned stream, longint unsigned addr,
+                                                longint unsigned bytes);
+    int unsigned latency = read_latency(stream);
+    foreach (lat_lo[i]) begin
+      if (addr <= lat_hi[i] && addr + bytes - 1 >= lat_lo[i]) begin
+        return draw_range(stream, lat_min[i], lat_max[i]);
+      end
+    end
+    return latency;
+  endfunction
+
   // POOLS AS PROGRAMMED
   longint unsigned kpool_base = 0;
   longint unsigned vpool_base = 0;
@@ -222,6 +243,7 @@ package tb_pkg;
   longint unsigned vscale_base = 0;
   logic [47:0] mask_base = '0;
   logic [47:0] rope_base = '0;
+  logic [47:0] logit_base = '0;
 
   // PAGES OF THE JOBS IN FLIGHT
   // Every submitted job lists the beats it may read, from its descriptor and block table,
@@ -291,6 +313,9 @@ package tb_pkg;
     longint unsigned rope_mode;
     longint unsigned rope_dim;
     longint unsigned rope_index;
+    bit softcap;
+    bit alibi;
+    longint unsigned logit_index;
     longint unsigned bt_addr;
     longint unsigned q_addr;
     longint unsigned out_addr;
@@ -322,6 +347,9 @@ package tb_pkg;
     d.rope_mode = field(desc, 1, 24, 2);
     d.rope_dim = field(desc, 1, 26, 2);
     d.rope_index = field(desc, 2, 24, 8);
+    d.softcap = field(desc, 7, 6, 1) != 0;
+    d.alibi = field(desc, 7, 7, 1) != 0;
+    d.logit_index = field(desc, 3, 24, 8);
     d.bt_addr = longint'(desc[256+:64]);
     d.q_addr = longint'(desc[320+:64]);
     d.out_addr = longint'(desc[384+:64]);
@@ -385,8 +413,7 @@ package tb_pkg;
 
     // reserved bits
     if (field(desc, 0, 15, 1) != 0 || field(desc, 0, 31, 1) != 0) return 1'b0;
-    if (field(desc, 1, 28, 4) != 0 || field(desc, 3, 24, 8) != 0) return 1'b0;
-    if (field(desc, 7, 6, 2) != 0 || field(desc, 7, 15, 1) != 0) return 1'b0;
+    if (field(desc, 1, 28, 4) != 0 || field(desc, 7, 15, 1) != 0) return 1'b0;
 
     // tree jobs
     if (d.tree_size > 64 || (d.opcode == 1 && d.tree_size != 0)) return 1'b0;
@@ -398,6 +425,10 @@ package tb_pkg;
     if (d.rope_mode == 3) return 1'b0;
     if (d.rope_mode != 0 && d.rope_dim == 3) return 1'b0;
     if (d.rope_mode != 0 && longint'(rope_base) + 1024 * (d.rope_index + 1) > ADDR_END) return 1'b0;
+
+    // logit records
+    if ((d.softcap || d.alibi) && longint'(logit_base) + 4096 * (d.logit_index + 1) > ADDR_END)
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -449,6 +480,19 @@ package tb_pkg;
     if (d.rope_mode != 0) begin
       job.m_first.push_back(longint'(rope_base) + 1024 * d.rope_index);
       job.m_last.push_back(longint'(rope_base) + 1024 * d.rope_index + 1023);
+    end
+    if (d.softcap) begin
+      job.m_first.push_back(longint'(logit_base) + 4096 * d.logit_index);
+      job.m_last.push_back(longint'(logit_base) + 4096 * d.logit_index + 31);
+    end
+
+    // the slope beats of every KV head of the job, one run from the first to the last
+    if (d.alibi) begin
+      job.m_first.push_back(
+          longint'(logit_base) + 4096 * d.logit_index + (1 + d.kv_first * d.group / 8) * 32);
+      job.m_last.push_back(
+          longint'(logit_base) + 4096 * d.logit_index +
+                           (2 + ((d.kv_first + d.kv_heads) * d.group - 1) / 8) * 32 - 1);
     end
 
     // key range of the passes

@@ -22,13 +22,14 @@ OUTST_K, OUTST_V, OUTST_M = 0x0A0, 0x0A4, 0x0A8
 CWERR_INDEX, CWERR_WORD0, CWERR_WORD1, CWERR_COUNT = 0x0B0, 0x0B4, 0x0B8, 0x0BC
 JOBS_DONE, JOBS_FAILED = 0x0C0, 0x0C4
 ROPE_BASE_LO, ROPE_BASE_HI = 0x0C8, 0x0CC
+LOGIT_BASE_LO, LOGIT_BASE_HI = 0x0D0, 0x0D4
 
 
 def spec_reset_values():
     """Reset value of every register, by offset, from the register table of the interface
     specification."""
     values = {register.offset: register.reset for register in hh_regmap.registers()}
-    if VERSION not in values or ROPE_BASE_HI not in values:
+    if VERSION not in values or LOGIT_BASE_HI not in values:
         raise SystemExit("interface.rst: register table not found")
     return values
 
@@ -64,16 +65,20 @@ READ_WRITE = {
     MASK_BASE_HI: 0xFFFF,
     ROPE_BASE_LO: FULL & ~0xFFF,
     ROPE_BASE_HI: 0xFFFF,
+    LOGIT_BASE_LO: FULL & ~0xFFF,
+    LOGIT_BASE_HI: 0xFFFF,
 }
 IDLE_ONLY = [DRING_BASE_LO, DRING_BASE_HI, DRING_SIZE, CRING_BASE_LO, CRING_BASE_HI, CRING_SIZE,
              KPOOL_BASE_LO, KPOOL_BASE_HI, VPOOL_BASE_LO, VPOOL_BASE_HI, POOL_PAGES, PAGE_STRIDE,
              KSCALE_BASE_LO, KSCALE_BASE_HI, VSCALE_BASE_LO, VSCALE_BASE_HI, SCALE_STRIDE,
-             WDOG_LIMIT, MASK_BASE_LO, MASK_BASE_HI, ROPE_BASE_LO, ROPE_BASE_HI]
+             WDOG_LIMIT, MASK_BASE_LO, MASK_BASE_HI, ROPE_BASE_LO, ROPE_BASE_HI, LOGIT_BASE_LO,
+             LOGIT_BASE_HI]
 STATUS_IDLE, STATUS_QUIET, STATUS_QUIESCED = 0x1, 0x4, 0x8
 IRQ_CMPL, IRQ_JOB_ERR, IRQ_IDLE = 0x1, 0x2, 0x8
 
 # ADDRESS MAP
 TOP_TABLE = (1 << 48) - 0x1000  # last 4 KB below 2^48: four frequency records, eight masks
+TOP_LOGIT = (1 << 48) - 0x4000  # room for logit records 0 to 3 below 2^48
 DRING_BASE = 0x10000
 CRING_BASE = 0x20000
 KPOOL_BASE = 0x1000000
@@ -101,12 +106,12 @@ def desc(opcode=1, dtype=1, smode=1, hd=1, ps=0, fence=0, group=8, tokens=1, kvh
          length=0, qpos=0, window=0, part_pages=0, part_count=0, part_first=0, tag=0,
          sm_scale=0x3DB504F3, kvfirst=0, bt=BT_ADDR, q=Q_ADDR, out=OUT_ADDR, aux=AUX_ADDR,
          rsvd_bit31=0, tree_size=0, tree_index=0, rope_mode=0, rope_dim=0, rope_index=0,
-         bfmt=0):
+         bfmt=0, softcap=0, alibi=0, logit_index=0):
     word0 = (opcode | dtype << 4 | smode << 6 | hd << 8 | ps << 10 | fence << 12 | bfmt << 13
              | group << 16 | tokens << 20 | kvheads << 24 | rsvd_bit31 << 31)
-    words = [word0, length | rope_mode << 24 | rope_dim << 26, qpos | rope_index << 24, window,
-             part_pages | part_count << 16, part_first | tag << 16, sm_scale,
-             kvfirst | tree_size << 8 | tree_index << 16]
+    words = [word0, length | rope_mode << 24 | rope_dim << 26, qpos | rope_index << 24,
+             window | logit_index << 24, part_pages | part_count << 16, part_first | tag << 16,
+             sm_scale, kvfirst | softcap << 6 | alibi << 7 | tree_size << 8 | tree_index << 16]
     return struct.pack("<8I4Q", *words, bt, q, out, aux)
 
 
@@ -236,6 +241,22 @@ ROPE_MALFORMED = [
     (25, dict(MERGE, rope_mode=2, rope_dim=3, rope_index=4)),
 ]
 
+# The logit checks alone and behind an earlier failing check, with LOGIT_BASE at
+# TOP_LOGIT, so that records 0 to 3 end below 2^48 and record 4 at 2^48 + 4 KB. Merge
+# jobs ignore LOGIT_INDEX.
+LOGIT_MALFORMED = [
+    (27, dict(MERGE, softcap=1)),
+    (27, dict(MERGE, alibi=1, logit_index=255)),
+    (28, dict(softcap=1, logit_index=4)),
+    (28, dict(TREE_PREFILL, alibi=1, logit_index=255)),
+    (28, dict(opcode=3, part_pages=1, part_count=1, softcap=1, alibi=1, logit_index=4)),
+    (13, dict(alibi=1, logit_index=4, bt=BT_ADDR | 1 << 48)),
+    (16, dict(softcap=1, logit_index=4, rsvd_bit31=1)),
+    (26, dict(rope_mode=2, rope_index=4, softcap=1, logit_index=4)),
+    (25, dict(MERGE, rope_mode=1, softcap=1)),
+    (18, dict(MERGE, tree_size=2, alibi=1)),
+]
+
 
 def case_reg_reset():
     case = Case("reg_reset")
@@ -276,7 +297,7 @@ def case_reg_access():
     case.expect_reg(IRQ_STATUS, 0)
 
     # unmapped offsets read zero
-    for offset in (0x018, 0x01C, 0x034, 0x054, 0x08C, 0x094, 0x0AC, 0x0D0, 0x100, 0xFFC):
+    for offset in (0x018, 0x01C, 0x034, 0x054, 0x08C, 0x094, 0x0AC, 0x0D8, 0x100, 0xFFC):
         case.reg(offset, pattern)
         case.expect_reg(offset, 0)
 
@@ -302,14 +323,17 @@ def case_reg_access():
 def case_reg_idle_only():
     # Write responses take over 2,000 cycles, so a length-0 job is still in flight when
     # ENABLE is cleared. Idle-only registers refuse writes until its entry is written.
-    # The job is a RoPE job whose frequency record ends at 2^48 exactly, so it passes.
+    # The job is a RoPE and logit job whose frequency and logit records end at 2^48
+    # exactly, so it passes.
     case = Case("reg_idle_only")
     case.settings += ["seed 15", "lat 100 200 2000 2500", "timeout 100000"]
-    case.slot(0, desc(tag=0xA00, rope_mode=2, rope_dim=1, rope_index=3))
+    case.slot(0, desc(tag=0xA00, rope_mode=2, rope_dim=1, rope_index=3, softcap=1, alibi=1,
+                      logit_index=3))
     case.zero_output(0)
     case.expect_cmpl.append(completion(0xA00, 0))
     mask_base = 0x0000_7FFF_F123_4000
     rope_base = TOP_TABLE
+    logit_base = TOP_LOGIT
     case.setup(dring_log2=2, cring_log2=2, enable=False)
     case.reg(MASK_BASE_LO, mask_base & FULL | 0xABC)
     case.reg(MASK_BASE_HI, mask_base >> 32 | 0x5A5A_0000)
@@ -319,6 +343,10 @@ def case_reg_idle_only():
     case.expect_reg(MASK_BASE_HI, mask_base >> 32)
     case.expect_reg(ROPE_BASE_LO, rope_base & FULL)
     case.expect_reg(ROPE_BASE_HI, rope_base >> 32)
+    case.reg(LOGIT_BASE_LO, logit_base & FULL | 0xFFF)
+    case.reg(LOGIT_BASE_HI, logit_base >> 32 | 0xFFFF_0000)
+    case.expect_reg(LOGIT_BASE_LO, logit_base & FULL)
+    case.expect_reg(LOGIT_BASE_HI, logit_base >> 32)
 
     # refused while the job is in flight with ENABLE clear
     case.reg(CTRL, 1)
@@ -331,7 +359,8 @@ def case_reg_idle_only():
             KPOOL_BASE_LO: KPOOL_BASE, VPOOL_BASE_LO: VPOOL_BASE, POOL_PAGES: POOL,
             PAGE_STRIDE: STRIDE, KSCALE_BASE_LO: KSCALE_BASE, VSCALE_BASE_LO: VSCALE_BASE,
             SCALE_STRIDE: SCALES, MASK_BASE_LO: mask_base & FULL, MASK_BASE_HI: mask_base >> 32,
-            ROPE_BASE_LO: rope_base & FULL, ROPE_BASE_HI: rope_base >> 32}
+            ROPE_BASE_LO: rope_base & FULL, ROPE_BASE_HI: rope_base >> 32,
+            LOGIT_BASE_LO: logit_base & FULL, LOGIT_BASE_HI: logit_base >> 32}
     for offset in IDLE_ONLY:
         case.refused(offset, ~held.get(offset, 0) & READ_WRITE[offset])
         case.expect_reg(offset, held.get(offset, 0))
@@ -349,6 +378,10 @@ def case_reg_idle_only():
     case.reg(ROPE_BASE_HI, 0)
     case.expect_reg(ROPE_BASE_LO, 0x1234_5000)
     case.expect_reg(ROPE_BASE_HI, 0)
+    case.reg(LOGIT_BASE_LO, 0x89AB_C000)
+    case.reg(LOGIT_BASE_HI, 0x7FFF)
+    case.expect_reg(LOGIT_BASE_LO, 0x89AB_C000)
+    case.expect_reg(LOGIT_BASE_HI, 0x7FFF)
     case.expect_reg(JOBS_DONE, 1)
     return case
 
@@ -356,16 +389,19 @@ def case_reg_idle_only():
 def case_malformed_only():
     case = Case("malformed_only")
     case.settings += ["seed 3", "lat 200 400 200 400", "timeout 200000"]
-    case.setup(dring_log2=5, cring_log2=5, enable=False)
+    case.setup(dring_log2=6, cring_log2=6, enable=False)
     for offset in (MASK_BASE_LO, ROPE_BASE_LO):
         case.reg(offset, TOP_TABLE & FULL)
         case.reg(offset + 4, TOP_TABLE >> 32)
+    case.reg(LOGIT_BASE_LO, TOP_LOGIT & FULL)
+    case.reg(LOGIT_BASE_HI, TOP_LOGIT >> 32)
     case.reg(CTRL, 1)
-    for index, (subcode, fields) in enumerate(MALFORMED + ROPE_MALFORMED):
+    rejected = MALFORMED + ROPE_MALFORMED + LOGIT_MALFORMED
+    for index, (subcode, fields) in enumerate(rejected):
         tag = 0x101 + index
         case.slot(index, desc(tag=tag, **fields))
         case.expect_cmpl.append(completion(tag, index, ERR_DESC_MALFORMED, subcode))
-    count = len(MALFORMED + ROPE_MALFORMED)
+    count = len(rejected)
     case.line(f"submit {count}")
     case.line(f"wait_cmpl {count}")
     case.expect_reg(DRING_TAIL, count, 0xFFFF)
