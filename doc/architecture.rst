@@ -23,6 +23,8 @@ hh_regs.vh     register offsets and fields
 hh_stream.vh   packed records between units, weight operations, indices
 hh_arith.vh    decoded element format and arithmetic constants
 hh_pipe.vh     fixed datapath latencies and the V delay
+hh_kvf_item.vh items of the planner-to-gate queue in ``hh_kvf``
+hh_kvf_cmd.vh  beat commands from the entry gate to the K and V lanes
 ============== ===========================================================
 
 Units
@@ -112,7 +114,7 @@ Entry gate
 ----------
 
 The datapath from the entry gate in ``hh_kvf`` to ``hh_out`` has no
-backpressure. The gate lets a pass in when three conditions hold:
+backpressure. The gate lets a pass in when four conditions hold:
 
 - Every K and V beat of the next key is resident in the reorder buffers, and
   with per-token scales or an FP4 cache its K and V scales are too.
@@ -122,6 +124,10 @@ backpressure. The gate lets a pass in when three conditions hold:
 - ``hh_out`` holds no state of an earlier pass. After emitting an END the gate
   emits nothing until ``hh_out`` pulses ``out_release`` for that pass, so at
   most one pass is inside the datapath.
+- The V line of ``hh_kvf`` is empty, because the pass may have a V delay
+  other than that of the pass before it (Key timing). A START whose credit
+  is in therefore waits at most 51 cycles after the previous pass's release
+  (``V_DELAY`` + ``ROPE_LAT`` + ``LOGIT_LAT`` + 2).
 
 Key timing
 ----------
@@ -140,10 +146,18 @@ element i's code in bits [16 i + 3 : 16 i], in the lane of a BF16 element,
 and ``hh_deq`` ignores the other bits of each lane.
 
 The V chunks of a key leave ``hh_kvf`` on consecutive cycles starting exactly
-``V_DELAY`` cycles after the key's last K chunk. Every unit holds its own
-latency from ``hh_pipe.vh`` exactly, so the key's weight item reaches
-``hh_out`` in the same cycle as its first decoded V chunk. A second V chunk
-(d = 256) arrives one cycle later and uses the same weight item.
+one V delay after the key's last K chunk. The V delay of a pass is
+``V_DELAY``, plus ``ROPE_LAT`` when its keys take the long path of
+``hh_rope`` (a RoPE pass, or a tree pass with ALIBI), plus ``LOGIT_LAT`` when
+its scores take the long path of ``hh_logit`` (a pass with SOFTCAP or ALIBI).
+The planner copies both choices from the pass record into the pass's START
+item (``I_ROPE_BIT`` and ``I_LOGIT_BIT`` in ``hh_kvf_item.vh``), and the gate
+takes them at START. ``hh_kvf`` replays the K reads on V through a line of
+50 stages, ``V_DELAY`` + ``ROPE_LAT`` + ``LOGIT_LAT`` + 1, the last stage for
+keys of two chunks. Every unit holds its own latency from ``hh_pipe.vh``
+exactly, so the key's weight item reaches ``hh_out`` in the same cycle as its
+first decoded V chunk. A second V chunk (d = 256) arrives one cycle later and
+uses the same weight item.
 
 The substream count S is 4 divided by the chunk count. Key i of a pass goes to
 substream i mod S, counted by ``hh_wgt`` from the pass's START.
@@ -243,9 +257,9 @@ field        meaning
 ``R_MWORD``  word of token 0 within the burst
 ============ ==========================================================
 
-A RoPE tree pass reads every node's word from the record's first one, so
-that ``hh_rope`` can count depths, and any other tree pass reads only the
-words of its rows.
+A tree pass with RoPE or ALIBI reads every node's word from the record's
+first one, so that ``hh_rope`` can count depths, and any other tree pass
+reads only the words of its rows.
 
 ``hh_deq`` reads the pass's bitmap words on its own M-port ID, in one burst
 issued beside the query bursts, and under the same abort check, room
@@ -275,13 +289,22 @@ Key rotation
 
 ``hh_rope`` sits between ``hh_deq`` and ``hh_score`` and rotates the keys of
 RoPE passes as they load, as the arithmetic specification defines (Key
-rotation). It sees every item of the decoded key stream. Items of a RoPE pass,
-from its START to its END, take the long path of ``ROPE_LAT`` (12) cycles
-through the rotator, and every other item, JOB_END included, takes the short
-path, a mux with no register, so a job without RoPE keeps its latency. The
-elements leave in the key format (``KEY_*`` in ``hh_arith.vh``): 16-bit
-magnitudes and 10-bit exponents. Elements that are not rotated are mapped
-exactly.
+rotation). It sees every item of the decoded key stream. Items of a long
+pass, from its START to its END, take the long path of ``ROPE_LAT`` (12)
+cycles through the rotator, and every other item, JOB_END included, takes the
+short path, a mux with no register. A long pass is a RoPE pass or a tree pass
+with ALIBI, whose bias needs the depth positions of its tree keys even
+without RoPE. A job with neither keeps its latency. The elements leave in
+the key format (``KEY_*`` in ``hh_arith.vh``): 16-bit magnitudes and 10-bit
+exponents. Elements that are not rotated are mapped exactly, so the elements
+of a tree pass with ALIBI and no RoPE leave bit for bit as the short path
+gives them.
+
+Every key leaves with its sequence position p_k on ``rope_k_position``. Tree
+key j = PREFIX + m of a long pass is at PREFIX + c_m − 1, from the depth
+table, and every other key at its index j, on either path. ``hh_score``
+takes the position on ``deq_k_position`` and carries it beside the key's
+scores to ``score_position``.
 
 Banks
   ``hh_rope`` keeps two banks beside the query banks, and pass n uses bank
@@ -301,9 +324,10 @@ Reads
   R / 8 beats (2 to 32) from ``R_RADDR``, after the scale-table and bitmap
   bursts and before the query bursts, under the same abort check, room
   reservation and outstanding count. Every frequency beat is written into the
-  bank as it returns, and so is every bitmap beat of a RoPE tree pass. The
-  pass's ``deq_q_loaded`` waits for the frequency burst as it waits for the
-  queries, and a frequency burst answered with an error reports ROPE_READ.
+  bank as it returns, and so is every bitmap beat of a tree pass with RoPE or
+  ALIBI. The pass's ``deq_q_loaded`` waits for the frequency burst as it
+  waits for the queries, and a frequency burst answered with an error
+  reports ROPE_READ.
 
 Write ports
   ============================ ===== ================================================
@@ -317,6 +341,7 @@ Write ports
   ``deq_rope_cfg_hd``          2     HEAD_DIM code
   ``deq_rope_cfg_kfirst``      24    position of the pass's first key (``R_KFIRST``)
   ``deq_rope_cfg_tree``        1     tree pass (``R_TREE_BIT``)
+  ``deq_rope_cfg_alibi``       1     tree pass with ALIBI, 0 for any other pass
   ``deq_rope_cfg_prefix``      24    PREFIX (``R_PREFIX``)
   ``deq_rope_cfg_tsize``       7     tree size N (``R_TSIZE``)
   ``deq_rope_f_we``            1     one beat of the frequency record
@@ -335,7 +360,8 @@ Write ports
   ``deq_q_loaded`` pulse. A bank is written only after the END of its earlier
   pass has passed ``hh_score``, which ``score_bank_free`` already tells
   ``hh_deq``. A RoPE pass writes beats 0 to R / 8 − 1 of its frequency record,
-  and a RoPE tree pass every beat that holds the bitmaps of nodes 0 to N − 1.
+  and a tree pass with RoPE or ALIBI every beat that holds the bitmaps of
+  nodes 0 to N − 1.
   Writes take at most three cycles to reach the bank. ``deq_q_loaded`` leads the
   pass's START at ``hh_rope`` by at least five cycles, so the bank is complete
   before the START.
@@ -371,7 +397,7 @@ Rotator
   ===== ==========================================================================
   cycle work
   ===== ==========================================================================
-  0     item arrives, tree offset, depth and phase factor of the key
+  0     item arrives, tree offset, depth, position and phase factor of the key
   1     input register
   2     Booth digits, phase and accumulator step, magnitudes times C, exponents T
   3     alignment shift, signs, micro-rotation 1
@@ -382,15 +408,15 @@ Rotator
 
 Path rule
   At a START, ``hh_rope`` steps its bank and takes the long path when the
-  bank's settings name RoPE. The START, the pass's keys and its END take that
-  path, and the path returns to short after the END. A marker on the long
-  path travels in a side pipeline of ``ROPE_LAT`` stages beside the lanes.
-  The change from the long to the short path is safe because the entry gate
-  emits nothing after an END until ``out_release``, so the rotator is empty
-  when the next item arrives, and a short-path item followed by a long-path
-  one is never overtaken. The gate sets each key's V delay from its pass's
-  RoPE bit, ``V_DELAY`` plus ``ROPE_LAT`` for a RoPE pass. The bound checker
-  asserts that no two items leave ``hh_rope`` in one cycle.
+  bank's settings name RoPE, or a tree with ALIBI (``deq_rope_cfg_alibi``).
+  The START, the pass's keys and its END take that path, and the path
+  returns to short after the END. A marker on the long path travels in a
+  side pipeline of ``ROPE_LAT`` stages beside the lanes, and so does each
+  key's position. The change from the long to the short path is safe because
+  the entry gate emits nothing after an END until ``out_release``, so the
+  rotator is empty when the next item arrives, and a short-path item followed
+  by a long-path one is never overtaken. The bound checker asserts that no
+  two items leave ``hh_rope`` in one cycle.
 
 Logit soft cap and bias
 -----------------------
@@ -462,8 +488,33 @@ Banks
   pulses ``logit_bank_free`` in the cycle that a pass's END leaves it, on
   either path, and ``hh_deq`` writes a logit bank, its settings included, only
   after the pulse of the pass that last used it (SC-2). ``score_bank_free``
-  frees the query bank only, ``SCORE_LAT`` cycles earlier on the short path
-  and ``SCORE_LAT`` + ``LOGIT_LAT`` earlier on the long one.
+  frees the query bank only, ``SCORE_LAT`` − 1 cycles earlier on the short
+  path and ``SCORE_LAT`` + ``LOGIT_LAT`` − 1 earlier on the long one.
+
+Reads
+  ``hh_cmd`` forms the logit record's address, LOGIT_BASE plus 4096 times
+  LOGIT_INDEX, at parse. ``hh_seq`` copies it, SOFTCAP, ALIBI and the job's
+  QPOS into every pass record (``R_LADDR``, ``R_SOFTCAP_BIT``,
+  ``R_ALIBI_BIT``, ``R_QPOS``), and the first three are 0 in the records of
+  other jobs. For a pass that loads its queries, ``hh_deq`` issues one burst
+  of beat 0 of the record when SOFTCAP is set, and one burst of the one or
+  two beats that hold the pass's G slopes when ALIBI is set. These bursts
+  follow the scale-table, bitmap and frequency bursts and precede the query
+  bursts, under the same abort check, room reservation and outstanding
+  count. A record burst answered SLVERR or DECERR reports LOGIT_READ. A tree
+  pass with ALIBI reads the bitmap words of all N nodes (Tree masks).
+
+  ``hh_deq_logit`` keeps two pass slots, as ``hh_deq_tree`` does. When
+  ``hh_deq`` takes a pass record, a slot takes the pass's SOFTCAP and ALIBI
+  bits, the word of each row's slope and each row's query position, QPOS plus
+  the row's token, or PREFIX for a tree row. CAP and the slopes are picked
+  from the record beats as they return, and a tree row's position becomes
+  PREFIX + c_r − 1 once ``hh_deq_tree`` has counted its node's bitmap word.
+  The slot is held until the pass's logit bank is free and is then written
+  into it in the cycle of the pass's ``deq_q_loaded`` pulse. Every pass
+  writes its settings, and a pass that read its record also writes CAP when
+  SOFTCAP is set and the slopes and positions when ALIBI is set. The query bank still loads on ``score_bank_free``, so a job without
+  logit keeps its cycle counts.
 
 Non-finite values
   In a SOFTCAP pass a non-finite CAP flags every row's query, and in an
@@ -481,9 +532,8 @@ Path rule
   the rows. As in ``hh_rope``, the entry gate emits nothing after an END until
   ``out_release``, so the unit is empty when the next item arrives, a
   short-path item never overtakes a long-path one, and no two items leave in
-  one cycle. The gate sets each key's V delay to ``V_DELAY``, plus
-  ``ROPE_LAT`` when the pass takes ``hh_rope``'s long path, plus
-  ``LOGIT_LAT`` for a logit pass. The bound checker ``hh_logit_chk``
+  one cycle. The gate adds ``LOGIT_LAT`` to the V delay of a logit pass's
+  keys (see Key timing). The bound checker ``hh_logit_chk``
   asserts these rules and the bank rule above, and the formal proof
   ``hh_logit`` shows them at one row.
 

@@ -11,8 +11,10 @@ layout. The tree-mask extension was reviewed before design work by a reader
 of the requirements, the plan and our interface specification (TM-1 and
 TM-2), and the key-rotation extension by a reader of the requirements, the
 plan and our interface, architecture and arithmetic notes (RP-1 to RP-3),
-and the block-scaled FP4 extension by a reader of the requirements, the plan
-and the same three notes (FP-1 to FP-3).
+the block-scaled FP4 extension by a reader of the requirements, the plan
+and the same three notes (FP-1 to FP-3), and the soft-cap and ALiBi extension
+by two such readers, one on the budgets and one on data flow, ordering and
+errors (SC-1 to SC-3).
 Each row gives the failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. The status column says whether that
 test exists and passes in the current tree. The known-issues list in the
@@ -276,7 +278,7 @@ README carries every row that is not yet covered.
        previous round is still in the V line counts as resident. It is handed
        back and reserved again, and the V beat of the round in between then
        returns into a slot that a newer burst owns. This needs a V line longer
-       than the buffer less the hand-back limit (39 reads against 448 in the
+       than the buffer less the hand-back limit (51 reads against 448 in the
        shipped unit).
      - low (out of reach at the shipped sizes)
      - The rule is stated in the K/V read protocol note. ``hh_kvf_slot_chk``
@@ -466,4 +468,57 @@ README carries every row that is not yet covered.
        an earlier check) and ``fp4_slice_bounds`` (check 14 past its bound
        while check 15 holds), each with no read but descriptor fetches, and
        ``fp4_parse_edges`` (the same jobs at the bound, accepted)
+     - passes
+   * - SC-1
+     - Decode, d = 128, FP8, scale mode 1 at 1.0, CAP = 100. Key A has two
+       products that cancel beside 126 products 20 binades below the
+       largest, so the chunk window cuts each of them. Key B is A without
+       the two cancelling elements, with the same true u. V = +1 for A and
+       -1 for B. With the largest product times sc at the note's bound of
+       2^4, the window loses 2^-12.1 of u, which reaches the capped scores
+       as 100 · 0.997 · 2^-12.1 = 0.0225, and the engine writes -0.0112
+       (2^-6.5) where float64 gives 0, past 2^-7.
+     - high
+     - For a SOFTCAP job the domain's conditions on sc apply to sc · CAP,
+       the softmax scale before the fold, and the budget gains a soft-cap
+       line CAP · sech²(u) · δu + 2^-18 · abs(c) and a bias line.
+     - ``make accuracy``, soft-cap part (this case inside the restated
+       domain, held to the target, and under the old condition, reported)
+     - passes inside the restated domain (1.15e-4 of the largest abs(V)).
+       Under the old condition the error is 1.13e-2 (output -0.0113 against
+       0 in float64), a known issue in the README.
+   * - SC-2
+     - One decode job over 8 KV heads with soft cap and ALiBi at G = 8. Pass
+       0 uses bank 0 and pass 1 is loaded in bank 1. When pass 0's END
+       passes ``hh_score``, the query bank's free pulse lets ``hh_deq``
+       write pass 2's settings into bank 0, and a fast memory returns pass
+       2's slopes while pass 0's last keys are still in the 12 stages of
+       ``hh_logit``. Those keys take pass 2's CAP or slope, and KV head 0's
+       outputs are wrong with no flag. A query position written with the
+       settings does the same in a stream of decode jobs.
+     - high
+     - A logit bank is freed only when its pass's END leaves the last stage
+       of ``hh_logit`` (``logit_bank_free``), and ``hh_deq`` holds each
+       pass's settings, CAP, slopes and query positions until then. The
+       pass's credit waits for that write, so queries still load on the
+       score bank's free pulse.
+     - ``logit_sc2_heads`` and ``logit_sc2_stream`` (jobs over 8 KV heads and
+       streams of short decodes, each with its own lengths, caps and slopes,
+       record reads answered at once, bit-exact against the model), the
+       bound assertions of ``hh_logit_chk`` (no bank written while an item
+       of its pass is inside) and ``hh_deq_chk`` (no logit write before the
+       free pulse), and the formal proof ``hh_logit``
+     - passes
+   * - SC-3
+     - Window W above 64. The tree pass starts at PREFIX - W + 1 and the
+       prefill pass at QPOS - W + 1, so keys fall into other substreams and
+       the outputs of a chain tree with ALiBi differ from those of the
+       causal prefill within the accuracy limits.
+     - low
+     - The bit-identity of a chain tree and the causal prefill is stated for
+       passes that begin at the same key, which excludes such windows.
+     - ``logit_tree_chain`` (chain trees with ALiBi, with soft cap and with
+       RoPE and no window, each bit-identical to the causal prefill or to the
+       plain partition and merge, and against the model, and three windows
+       above 64 against the model alone)
      - passes

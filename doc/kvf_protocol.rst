@@ -83,9 +83,10 @@ Slot reuse
 ----------
 
 In ``hh_kvf`` the planner reserves a slot again as soon as its K beat has been
-read, although the V beat of the slot is read ``V_DELAY`` cycles later. It may
-also take back a span of 16 slots up to 64 slots ahead of the gate, once every
-K and V beat of the span is resident. The hand-back is used only inside the
+read, although the V beat of the slot is read up to ``V_DELAY`` + ``ROPE_LAT``
++ ``LOGIT_LAT`` + 1 cycles later. It may also take back a span of 16 slots up
+to 64 slots ahead of the gate, once every K and V beat of the span is
+resident. The hand-back is used only inside the
 gate's current pass and only while the last sampled latency of both ports is
 at least 128 cycles, because a faster memory would otherwise find RREADY low.
 A beat that returns into a slot whose previous beat is still unread waits in
