@@ -6,8 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_verilog -sv -I {gold}/rtl/include {gold}/rtl/common/hh_fifo.v {gold}/rtl/deq/hh_deq_popcount.v
-read_verilog -sv -I {gold}/rtl/include {gold}/rtl/deq/hh_deq_tree.v {gold}/rtl/deq/hh_deq_qload.v
+read_verilog -sv -I {gold}/rtl/include {gold}/rtl/common/hh_fifo.v {gold}/rtl/deq/hh_deq_qload.v
 hierarchy -top hh_deq_qload
 proc
 flatten
@@ -15,12 +14,11 @@ memory_map
 opt_clean
 cd hh_deq_qload
 expose -dff
-select -assert-count 175 o:*
+select -assert-count 159 o:*
 cd ..
 rename hh_deq_qload hh_deq_qload_gold
 design -stash gold
-read_verilog -sv -I {gate}/rtl/include {gate}/rtl/common/hh_fifo.v {gate}/rtl/deq/hh_deq_popcount.v
-read_verilog -sv -I {gate}/rtl/include {gate}/rtl/deq/hh_deq_tree.v {gate}/rtl/deq/hh_deq_qload.v
+read_verilog -sv -I {gate}/rtl/include {gate}/rtl/common/hh_fifo.v {gate}/rtl/deq/hh_deq_qload.v
 hierarchy -top hh_deq_qload
 proc
 flatten
@@ -28,7 +26,7 @@ memory_map
 opt_clean
 cd hh_deq_qload
 expose -dff
-select -assert-count 175 o:*
+select -assert-count 159 o:*
 cd ..
 rename hh_deq_qload hh_deq_qload_gate
 design -stash gate

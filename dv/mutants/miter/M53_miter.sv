@@ -9,7 +9,10 @@ module M53_miter (
     mp_deq_rdata,
     mp_deq_rresp,
     mp_deq_rlast,
-    score_bank_free
+    score_bank_free,
+    deq_tree_done,
+    deq_tree_done_slot,
+    deq_logit_idle
 );
 
   localparam ST_ISSUE = 1'b1;
@@ -18,13 +21,16 @@ module M53_miter (
   input rst_n;
   input [3:0] cmd_abort;
   input seq_deq_rec_valid;
-  input [906:0] seq_deq_rec;
+  input [980:0] seq_deq_rec;
   input mp_deq_arready;
   input mp_deq_rvalid;
   input [255:0] mp_deq_rdata;
   input [1:0] mp_deq_rresp;
   input mp_deq_rlast;
   input score_bank_free;
+  input deq_tree_done;
+  input deq_tree_done_slot;
+  input [1:0] deq_logit_idle;
 
   // OUTPUTS AND REGISTERS OF BOTH COPIES
   // Every register of hh_deq_qload is listed. The script fails when a register is
@@ -40,10 +46,6 @@ module M53_miter (
   wire [255:0] gold_deq_q_data, gate_deq_q_data;
   wire gold_deq_q_nonfinite, gate_deq_q_nonfinite;
   wire gold_deq_q_loaded, gate_deq_q_loaded;
-  wire [7:0] gold_deq_tree_we, gate_deq_tree_we;
-  wire gold_deq_tree_bank, gate_deq_tree_bank;
-  wire [511:0] gold_deq_tree_bitmap, gate_deq_tree_bitmap;
-  wire [191:0] gold_deq_tree_lo, gate_deq_tree_lo;
   wire gold_deq_rope_cfg_we, gate_deq_rope_cfg_we;
   wire gold_deq_rope_cfg_bank, gate_deq_rope_cfg_bank;
   wire [1:0] gold_deq_rope_cfg_mode, gate_deq_rope_cfg_mode;
@@ -53,6 +55,7 @@ module M53_miter (
   wire gold_deq_rope_cfg_tree, gate_deq_rope_cfg_tree;
   wire [23:0] gold_deq_rope_cfg_prefix, gate_deq_rope_cfg_prefix;
   wire [6:0] gold_deq_rope_cfg_tsize, gate_deq_rope_cfg_tsize;
+  wire gold_deq_rope_cfg_alibi, gate_deq_rope_cfg_alibi;
   wire gold_deq_rope_f_we, gate_deq_rope_f_we;
   wire gold_deq_rope_f_bank, gate_deq_rope_f_bank;
   wire [4:0] gold_deq_rope_f_beat, gate_deq_rope_f_beat;
@@ -61,6 +64,19 @@ module M53_miter (
   wire gold_deq_rope_map_bank, gate_deq_rope_map_bank;
   wire [3:0] gold_deq_rope_map_beat, gate_deq_rope_map_beat;
   wire [255:0] gold_deq_rope_map_data, gate_deq_rope_map_data;
+  wire gold_deq_pop_slot, gate_deq_pop_slot;
+  wire gold_deq_pop_reads, gate_deq_pop_reads;
+  wire [2:0] gold_deq_pop_word, gate_deq_pop_word;
+  wire gold_deq_rsp_ok, gate_deq_rsp_ok;
+  wire gold_deq_rsp_mask, gate_deq_rsp_mask;
+  wire gold_deq_rsp_cap, gate_deq_rsp_cap;
+  wire gold_deq_rsp_slope, gate_deq_rsp_slope;
+  wire gold_deq_rsp_slot, gate_deq_rsp_slot;
+  wire gold_deq_rsp_bank, gate_deq_rsp_bank;
+  wire [3:0] gold_deq_rsp_beat, gate_deq_rsp_beat;
+  wire gold_deq_done, gate_deq_done;
+  wire gold_deq_done_slot, gate_deq_done_slot;
+  wire gold_deq_done_bank, gate_deq_done_bank;
   wire [1:0] gold_deq_ld_tag, gate_deq_ld_tag;
   wire [1:0] gold_deq_ld_dtype, gate_deq_ld_dtype;
   wire [1:0] gold_deq_ld_smode, gate_deq_ld_smode;
@@ -90,6 +106,11 @@ module M53_miter (
   wire gold_deq_cur_freq_due_q, gate_deq_cur_freq_due_q;
   wire [42:0] gold_deq_cur_faddr_q, gate_deq_cur_faddr_q;
   wire [4:0] gold_deq_cur_flen_q, gate_deq_cur_flen_q;
+  wire gold_deq_cur_cap_due_q, gate_deq_cur_cap_due_q;
+  wire gold_deq_cur_slope_due_q, gate_deq_cur_slope_due_q;
+  wire [35:0] gold_deq_cur_laddr_q, gate_deq_cur_laddr_q;
+  wire [6:0] gold_deq_cur_sbeat_q, gate_deq_cur_sbeat_q;
+  wire gold_deq_cur_slen_q, gate_deq_cur_slen_q;
   wire [3:0] gold_deq_cur_row_q, gate_deq_cur_row_q;
   wire [3:0] gold_deq_err_seen_q, gate_deq_err_seen_q;
   wire gold_deq_arvalid_q, gate_deq_arvalid_q;
@@ -115,6 +136,7 @@ module M53_miter (
   wire gold_deq_cfg_tree_q, gate_deq_cfg_tree_q;
   wire [23:0] gold_deq_cfg_prefix_q, gate_deq_cfg_prefix_q;
   wire [6:0] gold_deq_cfg_tsize_q, gate_deq_cfg_tsize_q;
+  wire gold_deq_cfg_alibi_q, gate_deq_cfg_alibi_q;
   wire [255:0] gold_deq_wdata_q, gate_deq_wdata_q;
   wire gold_deq_wnonfinite_q, gate_deq_wnonfinite_q;
   wire gold_deq_loaded_q, gate_deq_loaded_q;
@@ -142,68 +164,36 @@ module M53_miter (
   wire [4:0] gold_u_burst_fifo_count_q, gate_u_burst_fifo_count_q;
   wire [3:0] gold_u_burst_fifo_rd_ptr_q, gate_u_burst_fifo_rd_ptr_q;
   wire [3:0] gold_u_burst_fifo_wr_ptr_q, gate_u_burst_fifo_wr_ptr_q;
-  wire [191:0] gold_u_tree_tree_lo_q, gate_u_tree_tree_lo_q;
-  wire [511:0] gold_u_tree_tree_bitmap_q, gate_u_tree_tree_bitmap_q;
-  wire gold_u_tree_tree_bank_q, gate_u_tree_tree_bank_q;
-  wire [7:0] gold_u_tree_tree_we_q, gate_u_tree_tree_we_q;
-  wire gold_u_tree_tree_windowed_s2, gate_u_tree_tree_windowed_s2;
-  wire [24:0] gold_u_tree_tree_base_s2, gate_u_tree_tree_base_s2;
-  wire [55:0] gold_u_tree_tree_count_s2, gate_u_tree_tree_count_s2;
-  wire [511:0] gold_u_tree_tree_bits_s2, gate_u_tree_tree_bits_s2;
-  wire [7:0] gold_u_tree_tree_we_s2, gate_u_tree_tree_we_s2;
-  wire gold_u_tree_tree_bank_s2, gate_u_tree_tree_bank_s2;
-  wire gold_u_tree_tree_slot_s2, gate_u_tree_tree_slot_s2;
-  wire gold_u_tree_tree_last_s2, gate_u_tree_tree_last_s2;
-  wire gold_u_tree_tree_windowed_s1, gate_u_tree_tree_windowed_s1;
-  wire [24:0] gold_u_tree_tree_base_s1, gate_u_tree_tree_base_s1;
-  wire [511:0] gold_u_tree_tree_bits_s1, gate_u_tree_tree_bits_s1;
-  wire [7:0] gold_u_tree_tree_we_s1, gate_u_tree_tree_we_s1;
-  wire gold_u_tree_tree_bank_s1, gate_u_tree_tree_bank_s1;
-  wire gold_u_tree_tree_slot_s1, gate_u_tree_tree_slot_s1;
-  wire gold_u_tree_tree_last_s1, gate_u_tree_tree_last_s1;
-  wire gold_u_tree_tree_valid_s1, gate_u_tree_tree_valid_s1;
-  wire [23:0] gold_u_tree_tree_slot_token_q_0_, gate_u_tree_tree_slot_token_q_0_;
-  wire [23:0] gold_u_tree_tree_slot_token_q_1_, gate_u_tree_tree_slot_token_q_1_;
-  wire [7:0] gold_u_tree_tree_slot_rows_q_0_, gate_u_tree_tree_slot_rows_q_0_;
-  wire [7:0] gold_u_tree_tree_slot_rows_q_1_, gate_u_tree_tree_slot_rows_q_1_;
-  wire [5:0] gold_u_tree_tree_slot_word_q_0_, gate_u_tree_tree_slot_word_q_0_;
-  wire [5:0] gold_u_tree_tree_slot_word_q_1_, gate_u_tree_tree_slot_word_q_1_;
-  wire [6:0] gold_u_tree_tree_slot_tsize_q_0_, gate_u_tree_tree_slot_tsize_q_0_;
-  wire [6:0] gold_u_tree_tree_slot_tsize_q_1_, gate_u_tree_tree_slot_tsize_q_1_;
-  wire [24:0] gold_u_tree_tree_slot_base_q_0_, gate_u_tree_tree_slot_base_q_0_;
-  wire [24:0] gold_u_tree_tree_slot_base_q_1_, gate_u_tree_tree_slot_base_q_1_;
-  wire gold_u_tree_tree_slot_windowed_q_0_, gate_u_tree_tree_slot_windowed_q_0_;
-  wire gold_u_tree_tree_slot_windowed_q_1_, gate_u_tree_tree_slot_windowed_q_1_;
-  wire [8:0] gold_u_burst_fifo_mem_q_0_, gate_u_burst_fifo_mem_q_0_;
-  wire [8:0] gold_u_burst_fifo_mem_q_1_, gate_u_burst_fifo_mem_q_1_;
-  wire [8:0] gold_u_burst_fifo_mem_q_2_, gate_u_burst_fifo_mem_q_2_;
-  wire [8:0] gold_u_burst_fifo_mem_q_3_, gate_u_burst_fifo_mem_q_3_;
-  wire [8:0] gold_u_burst_fifo_mem_q_4_, gate_u_burst_fifo_mem_q_4_;
-  wire [8:0] gold_u_burst_fifo_mem_q_5_, gate_u_burst_fifo_mem_q_5_;
-  wire [8:0] gold_u_burst_fifo_mem_q_6_, gate_u_burst_fifo_mem_q_6_;
-  wire [8:0] gold_u_burst_fifo_mem_q_7_, gate_u_burst_fifo_mem_q_7_;
-  wire [8:0] gold_u_burst_fifo_mem_q_8_, gate_u_burst_fifo_mem_q_8_;
-  wire [8:0] gold_u_burst_fifo_mem_q_9_, gate_u_burst_fifo_mem_q_9_;
-  wire [8:0] gold_u_burst_fifo_mem_q_10_, gate_u_burst_fifo_mem_q_10_;
-  wire [8:0] gold_u_burst_fifo_mem_q_11_, gate_u_burst_fifo_mem_q_11_;
-  wire [8:0] gold_u_burst_fifo_mem_q_12_, gate_u_burst_fifo_mem_q_12_;
-  wire [8:0] gold_u_burst_fifo_mem_q_13_, gate_u_burst_fifo_mem_q_13_;
-  wire [8:0] gold_u_burst_fifo_mem_q_14_, gate_u_burst_fifo_mem_q_14_;
-  wire [8:0] gold_u_burst_fifo_mem_q_15_, gate_u_burst_fifo_mem_q_15_;
+  wire [10:0] gold_u_burst_fifo_mem_q_0_, gate_u_burst_fifo_mem_q_0_;
+  wire [10:0] gold_u_burst_fifo_mem_q_1_, gate_u_burst_fifo_mem_q_1_;
+  wire [10:0] gold_u_burst_fifo_mem_q_2_, gate_u_burst_fifo_mem_q_2_;
+  wire [10:0] gold_u_burst_fifo_mem_q_3_, gate_u_burst_fifo_mem_q_3_;
+  wire [10:0] gold_u_burst_fifo_mem_q_4_, gate_u_burst_fifo_mem_q_4_;
+  wire [10:0] gold_u_burst_fifo_mem_q_5_, gate_u_burst_fifo_mem_q_5_;
+  wire [10:0] gold_u_burst_fifo_mem_q_6_, gate_u_burst_fifo_mem_q_6_;
+  wire [10:0] gold_u_burst_fifo_mem_q_7_, gate_u_burst_fifo_mem_q_7_;
+  wire [10:0] gold_u_burst_fifo_mem_q_8_, gate_u_burst_fifo_mem_q_8_;
+  wire [10:0] gold_u_burst_fifo_mem_q_9_, gate_u_burst_fifo_mem_q_9_;
+  wire [10:0] gold_u_burst_fifo_mem_q_10_, gate_u_burst_fifo_mem_q_10_;
+  wire [10:0] gold_u_burst_fifo_mem_q_11_, gate_u_burst_fifo_mem_q_11_;
+  wire [10:0] gold_u_burst_fifo_mem_q_12_, gate_u_burst_fifo_mem_q_12_;
+  wire [10:0] gold_u_burst_fifo_mem_q_13_, gate_u_burst_fifo_mem_q_13_;
+  wire [10:0] gold_u_burst_fifo_mem_q_14_, gate_u_burst_fifo_mem_q_14_;
+  wire [10:0] gold_u_burst_fifo_mem_q_15_, gate_u_burst_fifo_mem_q_15_;
   wire [31:0] gold_deq_slot_vscale_q_0_, gate_deq_slot_vscale_q_0_;
   wire [31:0] gold_deq_slot_vscale_q_1_, gate_deq_slot_vscale_q_1_;
   wire [31:0] gold_deq_slot_kscale_q_0_, gate_deq_slot_kscale_q_0_;
   wire [31:0] gold_deq_slot_kscale_q_1_, gate_deq_slot_kscale_q_1_;
   wire [31:0] gold_deq_slot_smscale_q_0_, gate_deq_slot_smscale_q_0_;
   wire [31:0] gold_deq_slot_smscale_q_1_, gate_deq_slot_smscale_q_1_;
+  wire [1:0] gold_deq_slot_hd_q_0_, gate_deq_slot_hd_q_0_;
+  wire [1:0] gold_deq_slot_hd_q_1_, gate_deq_slot_hd_q_1_;
+  wire [1:0] gold_deq_slot_bfmt_q_0_, gate_deq_slot_bfmt_q_0_;
+  wire [1:0] gold_deq_slot_bfmt_q_1_, gate_deq_slot_bfmt_q_1_;
   wire [1:0] gold_deq_slot_smode_q_0_, gate_deq_slot_smode_q_0_;
   wire [1:0] gold_deq_slot_smode_q_1_, gate_deq_slot_smode_q_1_;
   wire [1:0] gold_deq_slot_dtype_q_0_, gate_deq_slot_dtype_q_0_;
   wire [1:0] gold_deq_slot_dtype_q_1_, gate_deq_slot_dtype_q_1_;
-  wire [1:0] gold_deq_slot_bfmt_q_0_, gate_deq_slot_bfmt_q_0_;
-  wire [1:0] gold_deq_slot_bfmt_q_1_, gate_deq_slot_bfmt_q_1_;
-  wire [1:0] gold_deq_slot_hd_q_0_, gate_deq_slot_hd_q_0_;
-  wire [1:0] gold_deq_slot_hd_q_1_, gate_deq_slot_hd_q_1_;
 
   hh_deq_qload_gold u_gold (
       .clk(clk),
@@ -217,6 +207,9 @@ module M53_miter (
       .mp_deq_rresp(mp_deq_rresp),
       .mp_deq_rlast(mp_deq_rlast),
       .score_bank_free(score_bank_free),
+      .deq_tree_done(deq_tree_done),
+      .deq_tree_done_slot(deq_tree_done_slot),
+      .deq_logit_idle(deq_logit_idle),
       .deq_rec_pop(gold_deq_rec_pop),
       .deq_m_arvalid(gold_deq_m_arvalid),
       .deq_m_araddr(gold_deq_m_araddr),
@@ -228,10 +221,6 @@ module M53_miter (
       .deq_q_data(gold_deq_q_data),
       .deq_q_nonfinite(gold_deq_q_nonfinite),
       .deq_q_loaded(gold_deq_q_loaded),
-      .deq_tree_we(gold_deq_tree_we),
-      .deq_tree_bank(gold_deq_tree_bank),
-      .deq_tree_bitmap(gold_deq_tree_bitmap),
-      .deq_tree_lo(gold_deq_tree_lo),
       .deq_rope_cfg_we(gold_deq_rope_cfg_we),
       .deq_rope_cfg_bank(gold_deq_rope_cfg_bank),
       .deq_rope_cfg_mode(gold_deq_rope_cfg_mode),
@@ -241,6 +230,7 @@ module M53_miter (
       .deq_rope_cfg_tree(gold_deq_rope_cfg_tree),
       .deq_rope_cfg_prefix(gold_deq_rope_cfg_prefix),
       .deq_rope_cfg_tsize(gold_deq_rope_cfg_tsize),
+      .deq_rope_cfg_alibi(gold_deq_rope_cfg_alibi),
       .deq_rope_f_we(gold_deq_rope_f_we),
       .deq_rope_f_bank(gold_deq_rope_f_bank),
       .deq_rope_f_beat(gold_deq_rope_f_beat),
@@ -249,6 +239,19 @@ module M53_miter (
       .deq_rope_map_bank(gold_deq_rope_map_bank),
       .deq_rope_map_beat(gold_deq_rope_map_beat),
       .deq_rope_map_data(gold_deq_rope_map_data),
+      .deq_pop_slot(gold_deq_pop_slot),
+      .deq_pop_reads(gold_deq_pop_reads),
+      .deq_pop_word(gold_deq_pop_word),
+      .deq_rsp_ok(gold_deq_rsp_ok),
+      .deq_rsp_mask(gold_deq_rsp_mask),
+      .deq_rsp_cap(gold_deq_rsp_cap),
+      .deq_rsp_slope(gold_deq_rsp_slope),
+      .deq_rsp_slot(gold_deq_rsp_slot),
+      .deq_rsp_bank(gold_deq_rsp_bank),
+      .deq_rsp_beat(gold_deq_rsp_beat),
+      .deq_done(gold_deq_done),
+      .deq_done_slot(gold_deq_done_slot),
+      .deq_done_bank(gold_deq_done_bank),
       .deq_ld_tag(gold_deq_ld_tag),
       .deq_ld_dtype(gold_deq_ld_dtype),
       .deq_ld_smode(gold_deq_ld_smode),
@@ -278,6 +281,11 @@ module M53_miter (
       .deq_cur_freq_due_q(gold_deq_cur_freq_due_q),
       .deq_cur_faddr_q(gold_deq_cur_faddr_q),
       .deq_cur_flen_q(gold_deq_cur_flen_q),
+      .deq_cur_cap_due_q(gold_deq_cur_cap_due_q),
+      .deq_cur_slope_due_q(gold_deq_cur_slope_due_q),
+      .deq_cur_laddr_q(gold_deq_cur_laddr_q),
+      .deq_cur_sbeat_q(gold_deq_cur_sbeat_q),
+      .deq_cur_slen_q(gold_deq_cur_slen_q),
       .deq_cur_row_q(gold_deq_cur_row_q),
       .deq_err_seen_q(gold_deq_err_seen_q),
       .deq_arvalid_q(gold_deq_arvalid_q),
@@ -303,6 +311,7 @@ module M53_miter (
       .deq_cfg_tree_q(gold_deq_cfg_tree_q),
       .deq_cfg_prefix_q(gold_deq_cfg_prefix_q),
       .deq_cfg_tsize_q(gold_deq_cfg_tsize_q),
+      .deq_cfg_alibi_q(gold_deq_cfg_alibi_q),
       .deq_wdata_q(gold_deq_wdata_q),
       .deq_wnonfinite_q(gold_deq_wnonfinite_q),
       .deq_loaded_q(gold_deq_loaded_q),
@@ -330,38 +339,6 @@ module M53_miter (
       .\u_burst_fifo.count_q (gold_u_burst_fifo_count_q),
       .\u_burst_fifo.rd_ptr_q (gold_u_burst_fifo_rd_ptr_q),
       .\u_burst_fifo.wr_ptr_q (gold_u_burst_fifo_wr_ptr_q),
-      .\u_tree.tree_lo_q (gold_u_tree_tree_lo_q),
-      .\u_tree.tree_bitmap_q (gold_u_tree_tree_bitmap_q),
-      .\u_tree.tree_bank_q (gold_u_tree_tree_bank_q),
-      .\u_tree.tree_we_q (gold_u_tree_tree_we_q),
-      .\u_tree.tree_windowed_s2 (gold_u_tree_tree_windowed_s2),
-      .\u_tree.tree_base_s2 (gold_u_tree_tree_base_s2),
-      .\u_tree.tree_count_s2 (gold_u_tree_tree_count_s2),
-      .\u_tree.tree_bits_s2 (gold_u_tree_tree_bits_s2),
-      .\u_tree.tree_we_s2 (gold_u_tree_tree_we_s2),
-      .\u_tree.tree_bank_s2 (gold_u_tree_tree_bank_s2),
-      .\u_tree.tree_slot_s2 (gold_u_tree_tree_slot_s2),
-      .\u_tree.tree_last_s2 (gold_u_tree_tree_last_s2),
-      .\u_tree.tree_windowed_s1 (gold_u_tree_tree_windowed_s1),
-      .\u_tree.tree_base_s1 (gold_u_tree_tree_base_s1),
-      .\u_tree.tree_bits_s1 (gold_u_tree_tree_bits_s1),
-      .\u_tree.tree_we_s1 (gold_u_tree_tree_we_s1),
-      .\u_tree.tree_bank_s1 (gold_u_tree_tree_bank_s1),
-      .\u_tree.tree_slot_s1 (gold_u_tree_tree_slot_s1),
-      .\u_tree.tree_last_s1 (gold_u_tree_tree_last_s1),
-      .\u_tree.tree_valid_s1 (gold_u_tree_tree_valid_s1),
-      .\u_tree.tree_slot_token_q[0] (gold_u_tree_tree_slot_token_q_0_),
-      .\u_tree.tree_slot_token_q[1] (gold_u_tree_tree_slot_token_q_1_),
-      .\u_tree.tree_slot_rows_q[0] (gold_u_tree_tree_slot_rows_q_0_),
-      .\u_tree.tree_slot_rows_q[1] (gold_u_tree_tree_slot_rows_q_1_),
-      .\u_tree.tree_slot_word_q[0] (gold_u_tree_tree_slot_word_q_0_),
-      .\u_tree.tree_slot_word_q[1] (gold_u_tree_tree_slot_word_q_1_),
-      .\u_tree.tree_slot_tsize_q[0] (gold_u_tree_tree_slot_tsize_q_0_),
-      .\u_tree.tree_slot_tsize_q[1] (gold_u_tree_tree_slot_tsize_q_1_),
-      .\u_tree.tree_slot_base_q[0] (gold_u_tree_tree_slot_base_q_0_),
-      .\u_tree.tree_slot_base_q[1] (gold_u_tree_tree_slot_base_q_1_),
-      .\u_tree.tree_slot_windowed_q[0] (gold_u_tree_tree_slot_windowed_q_0_),
-      .\u_tree.tree_slot_windowed_q[1] (gold_u_tree_tree_slot_windowed_q_1_),
       .\u_burst_fifo.mem_q[0] (gold_u_burst_fifo_mem_q_0_),
       .\u_burst_fifo.mem_q[1] (gold_u_burst_fifo_mem_q_1_),
       .\u_burst_fifo.mem_q[2] (gold_u_burst_fifo_mem_q_2_),
@@ -384,14 +361,14 @@ module M53_miter (
       .\deq_slot_kscale_q[1] (gold_deq_slot_kscale_q_1_),
       .\deq_slot_smscale_q[0] (gold_deq_slot_smscale_q_0_),
       .\deq_slot_smscale_q[1] (gold_deq_slot_smscale_q_1_),
+      .\deq_slot_hd_q[0] (gold_deq_slot_hd_q_0_),
+      .\deq_slot_hd_q[1] (gold_deq_slot_hd_q_1_),
+      .\deq_slot_bfmt_q[0] (gold_deq_slot_bfmt_q_0_),
+      .\deq_slot_bfmt_q[1] (gold_deq_slot_bfmt_q_1_),
       .\deq_slot_smode_q[0] (gold_deq_slot_smode_q_0_),
       .\deq_slot_smode_q[1] (gold_deq_slot_smode_q_1_),
       .\deq_slot_dtype_q[0] (gold_deq_slot_dtype_q_0_),
-      .\deq_slot_dtype_q[1] (gold_deq_slot_dtype_q_1_),
-      .\deq_slot_bfmt_q[0] (gold_deq_slot_bfmt_q_0_),
-      .\deq_slot_bfmt_q[1] (gold_deq_slot_bfmt_q_1_),
-      .\deq_slot_hd_q[0] (gold_deq_slot_hd_q_0_),
-      .\deq_slot_hd_q[1] (gold_deq_slot_hd_q_1_)
+      .\deq_slot_dtype_q[1] (gold_deq_slot_dtype_q_1_)
   );
 
   hh_deq_qload_gate u_gate (
@@ -406,6 +383,9 @@ module M53_miter (
       .mp_deq_rresp(mp_deq_rresp),
       .mp_deq_rlast(mp_deq_rlast),
       .score_bank_free(score_bank_free),
+      .deq_tree_done(deq_tree_done),
+      .deq_tree_done_slot(deq_tree_done_slot),
+      .deq_logit_idle(deq_logit_idle),
       .deq_rec_pop(gate_deq_rec_pop),
       .deq_m_arvalid(gate_deq_m_arvalid),
       .deq_m_araddr(gate_deq_m_araddr),
@@ -417,10 +397,6 @@ module M53_miter (
       .deq_q_data(gate_deq_q_data),
       .deq_q_nonfinite(gate_deq_q_nonfinite),
       .deq_q_loaded(gate_deq_q_loaded),
-      .deq_tree_we(gate_deq_tree_we),
-      .deq_tree_bank(gate_deq_tree_bank),
-      .deq_tree_bitmap(gate_deq_tree_bitmap),
-      .deq_tree_lo(gate_deq_tree_lo),
       .deq_rope_cfg_we(gate_deq_rope_cfg_we),
       .deq_rope_cfg_bank(gate_deq_rope_cfg_bank),
       .deq_rope_cfg_mode(gate_deq_rope_cfg_mode),
@@ -430,6 +406,7 @@ module M53_miter (
       .deq_rope_cfg_tree(gate_deq_rope_cfg_tree),
       .deq_rope_cfg_prefix(gate_deq_rope_cfg_prefix),
       .deq_rope_cfg_tsize(gate_deq_rope_cfg_tsize),
+      .deq_rope_cfg_alibi(gate_deq_rope_cfg_alibi),
       .deq_rope_f_we(gate_deq_rope_f_we),
       .deq_rope_f_bank(gate_deq_rope_f_bank),
       .deq_rope_f_beat(gate_deq_rope_f_beat),
@@ -438,6 +415,19 @@ module M53_miter (
       .deq_rope_map_bank(gate_deq_rope_map_bank),
       .deq_rope_map_beat(gate_deq_rope_map_beat),
       .deq_rope_map_data(gate_deq_rope_map_data),
+      .deq_pop_slot(gate_deq_pop_slot),
+      .deq_pop_reads(gate_deq_pop_reads),
+      .deq_pop_word(gate_deq_pop_word),
+      .deq_rsp_ok(gate_deq_rsp_ok),
+      .deq_rsp_mask(gate_deq_rsp_mask),
+      .deq_rsp_cap(gate_deq_rsp_cap),
+      .deq_rsp_slope(gate_deq_rsp_slope),
+      .deq_rsp_slot(gate_deq_rsp_slot),
+      .deq_rsp_bank(gate_deq_rsp_bank),
+      .deq_rsp_beat(gate_deq_rsp_beat),
+      .deq_done(gate_deq_done),
+      .deq_done_slot(gate_deq_done_slot),
+      .deq_done_bank(gate_deq_done_bank),
       .deq_ld_tag(gate_deq_ld_tag),
       .deq_ld_dtype(gate_deq_ld_dtype),
       .deq_ld_smode(gate_deq_ld_smode),
@@ -467,6 +457,11 @@ module M53_miter (
       .deq_cur_freq_due_q(gate_deq_cur_freq_due_q),
       .deq_cur_faddr_q(gate_deq_cur_faddr_q),
       .deq_cur_flen_q(gate_deq_cur_flen_q),
+      .deq_cur_cap_due_q(gate_deq_cur_cap_due_q),
+      .deq_cur_slope_due_q(gate_deq_cur_slope_due_q),
+      .deq_cur_laddr_q(gate_deq_cur_laddr_q),
+      .deq_cur_sbeat_q(gate_deq_cur_sbeat_q),
+      .deq_cur_slen_q(gate_deq_cur_slen_q),
       .deq_cur_row_q(gate_deq_cur_row_q),
       .deq_err_seen_q(gate_deq_err_seen_q),
       .deq_arvalid_q(gate_deq_arvalid_q),
@@ -492,6 +487,7 @@ module M53_miter (
       .deq_cfg_tree_q(gate_deq_cfg_tree_q),
       .deq_cfg_prefix_q(gate_deq_cfg_prefix_q),
       .deq_cfg_tsize_q(gate_deq_cfg_tsize_q),
+      .deq_cfg_alibi_q(gate_deq_cfg_alibi_q),
       .deq_wdata_q(gate_deq_wdata_q),
       .deq_wnonfinite_q(gate_deq_wnonfinite_q),
       .deq_loaded_q(gate_deq_loaded_q),
@@ -519,38 +515,6 @@ module M53_miter (
       .\u_burst_fifo.count_q (gate_u_burst_fifo_count_q),
       .\u_burst_fifo.rd_ptr_q (gate_u_burst_fifo_rd_ptr_q),
       .\u_burst_fifo.wr_ptr_q (gate_u_burst_fifo_wr_ptr_q),
-      .\u_tree.tree_lo_q (gate_u_tree_tree_lo_q),
-      .\u_tree.tree_bitmap_q (gate_u_tree_tree_bitmap_q),
-      .\u_tree.tree_bank_q (gate_u_tree_tree_bank_q),
-      .\u_tree.tree_we_q (gate_u_tree_tree_we_q),
-      .\u_tree.tree_windowed_s2 (gate_u_tree_tree_windowed_s2),
-      .\u_tree.tree_base_s2 (gate_u_tree_tree_base_s2),
-      .\u_tree.tree_count_s2 (gate_u_tree_tree_count_s2),
-      .\u_tree.tree_bits_s2 (gate_u_tree_tree_bits_s2),
-      .\u_tree.tree_we_s2 (gate_u_tree_tree_we_s2),
-      .\u_tree.tree_bank_s2 (gate_u_tree_tree_bank_s2),
-      .\u_tree.tree_slot_s2 (gate_u_tree_tree_slot_s2),
-      .\u_tree.tree_last_s2 (gate_u_tree_tree_last_s2),
-      .\u_tree.tree_windowed_s1 (gate_u_tree_tree_windowed_s1),
-      .\u_tree.tree_base_s1 (gate_u_tree_tree_base_s1),
-      .\u_tree.tree_bits_s1 (gate_u_tree_tree_bits_s1),
-      .\u_tree.tree_we_s1 (gate_u_tree_tree_we_s1),
-      .\u_tree.tree_bank_s1 (gate_u_tree_tree_bank_s1),
-      .\u_tree.tree_slot_s1 (gate_u_tree_tree_slot_s1),
-      .\u_tree.tree_last_s1 (gate_u_tree_tree_last_s1),
-      .\u_tree.tree_valid_s1 (gate_u_tree_tree_valid_s1),
-      .\u_tree.tree_slot_token_q[0] (gate_u_tree_tree_slot_token_q_0_),
-      .\u_tree.tree_slot_token_q[1] (gate_u_tree_tree_slot_token_q_1_),
-      .\u_tree.tree_slot_rows_q[0] (gate_u_tree_tree_slot_rows_q_0_),
-      .\u_tree.tree_slot_rows_q[1] (gate_u_tree_tree_slot_rows_q_1_),
-      .\u_tree.tree_slot_word_q[0] (gate_u_tree_tree_slot_word_q_0_),
-      .\u_tree.tree_slot_word_q[1] (gate_u_tree_tree_slot_word_q_1_),
-      .\u_tree.tree_slot_tsize_q[0] (gate_u_tree_tree_slot_tsize_q_0_),
-      .\u_tree.tree_slot_tsize_q[1] (gate_u_tree_tree_slot_tsize_q_1_),
-      .\u_tree.tree_slot_base_q[0] (gate_u_tree_tree_slot_base_q_0_),
-      .\u_tree.tree_slot_base_q[1] (gate_u_tree_tree_slot_base_q_1_),
-      .\u_tree.tree_slot_windowed_q[0] (gate_u_tree_tree_slot_windowed_q_0_),
-      .\u_tree.tree_slot_windowed_q[1] (gate_u_tree_tree_slot_windowed_q_1_),
       .\u_burst_fifo.mem_q[0] (gate_u_burst_fifo_mem_q_0_),
       .\u_burst_fifo.mem_q[1] (gate_u_burst_fifo_mem_q_1_),
       .\u_burst_fifo.mem_q[2] (gate_u_burst_fifo_mem_q_2_),
@@ -573,14 +537,14 @@ module M53_miter (
       .\deq_slot_kscale_q[1] (gate_deq_slot_kscale_q_1_),
       .\deq_slot_smscale_q[0] (gate_deq_slot_smscale_q_0_),
       .\deq_slot_smscale_q[1] (gate_deq_slot_smscale_q_1_),
+      .\deq_slot_hd_q[0] (gate_deq_slot_hd_q_0_),
+      .\deq_slot_hd_q[1] (gate_deq_slot_hd_q_1_),
+      .\deq_slot_bfmt_q[0] (gate_deq_slot_bfmt_q_0_),
+      .\deq_slot_bfmt_q[1] (gate_deq_slot_bfmt_q_1_),
       .\deq_slot_smode_q[0] (gate_deq_slot_smode_q_0_),
       .\deq_slot_smode_q[1] (gate_deq_slot_smode_q_1_),
       .\deq_slot_dtype_q[0] (gate_deq_slot_dtype_q_0_),
-      .\deq_slot_dtype_q[1] (gate_deq_slot_dtype_q_1_),
-      .\deq_slot_bfmt_q[0] (gate_deq_slot_bfmt_q_0_),
-      .\deq_slot_bfmt_q[1] (gate_deq_slot_bfmt_q_1_),
-      .\deq_slot_hd_q[0] (gate_deq_slot_hd_q_0_),
-      .\deq_slot_hd_q[1] (gate_deq_slot_hd_q_1_)
+      .\deq_slot_dtype_q[1] (gate_deq_slot_dtype_q_1_)
   );
 
   // RESET FIRST, BOTH COPIES FROM THE SAME POWER-UP STATE
@@ -608,6 +572,11 @@ module M53_miter (
       assume (gold_deq_cur_mlen_q == gate_deq_cur_mlen_q);
       assume (gold_deq_cur_faddr_q == gate_deq_cur_faddr_q);
       assume (gold_deq_cur_flen_q == gate_deq_cur_flen_q);
+      assume (gold_deq_cur_cap_due_q == gate_deq_cur_cap_due_q);
+      assume (gold_deq_cur_slope_due_q == gate_deq_cur_slope_due_q);
+      assume (gold_deq_cur_laddr_q == gate_deq_cur_laddr_q);
+      assume (gold_deq_cur_sbeat_q == gate_deq_cur_sbeat_q);
+      assume (gold_deq_cur_slen_q == gate_deq_cur_slen_q);
       assume (gold_deq_cur_row_q == gate_deq_cur_row_q);
       assume (gold_deq_err_seen_q == gate_deq_err_seen_q);
       assume (gold_deq_arvalid_q == gate_deq_arvalid_q);
@@ -633,6 +602,7 @@ module M53_miter (
       assume (gold_deq_cfg_tree_q == gate_deq_cfg_tree_q);
       assume (gold_deq_cfg_prefix_q == gate_deq_cfg_prefix_q);
       assume (gold_deq_cfg_tsize_q == gate_deq_cfg_tsize_q);
+      assume (gold_deq_cfg_alibi_q == gate_deq_cfg_alibi_q);
       assume (gold_deq_wdata_q == gate_deq_wdata_q);
       assume (gold_deq_wnonfinite_q == gate_deq_wnonfinite_q);
       assume (gold_deq_loaded_q == gate_deq_loaded_q);
@@ -660,38 +630,6 @@ module M53_miter (
       assume (gold_u_burst_fifo_count_q == gate_u_burst_fifo_count_q);
       assume (gold_u_burst_fifo_rd_ptr_q == gate_u_burst_fifo_rd_ptr_q);
       assume (gold_u_burst_fifo_wr_ptr_q == gate_u_burst_fifo_wr_ptr_q);
-      assume (gold_u_tree_tree_lo_q == gate_u_tree_tree_lo_q);
-      assume (gold_u_tree_tree_bitmap_q == gate_u_tree_tree_bitmap_q);
-      assume (gold_u_tree_tree_bank_q == gate_u_tree_tree_bank_q);
-      assume (gold_u_tree_tree_we_q == gate_u_tree_tree_we_q);
-      assume (gold_u_tree_tree_windowed_s2 == gate_u_tree_tree_windowed_s2);
-      assume (gold_u_tree_tree_base_s2 == gate_u_tree_tree_base_s2);
-      assume (gold_u_tree_tree_count_s2 == gate_u_tree_tree_count_s2);
-      assume (gold_u_tree_tree_bits_s2 == gate_u_tree_tree_bits_s2);
-      assume (gold_u_tree_tree_we_s2 == gate_u_tree_tree_we_s2);
-      assume (gold_u_tree_tree_bank_s2 == gate_u_tree_tree_bank_s2);
-      assume (gold_u_tree_tree_slot_s2 == gate_u_tree_tree_slot_s2);
-      assume (gold_u_tree_tree_last_s2 == gate_u_tree_tree_last_s2);
-      assume (gold_u_tree_tree_windowed_s1 == gate_u_tree_tree_windowed_s1);
-      assume (gold_u_tree_tree_base_s1 == gate_u_tree_tree_base_s1);
-      assume (gold_u_tree_tree_bits_s1 == gate_u_tree_tree_bits_s1);
-      assume (gold_u_tree_tree_we_s1 == gate_u_tree_tree_we_s1);
-      assume (gold_u_tree_tree_bank_s1 == gate_u_tree_tree_bank_s1);
-      assume (gold_u_tree_tree_slot_s1 == gate_u_tree_tree_slot_s1);
-      assume (gold_u_tree_tree_last_s1 == gate_u_tree_tree_last_s1);
-      assume (gold_u_tree_tree_valid_s1 == gate_u_tree_tree_valid_s1);
-      assume (gold_u_tree_tree_slot_token_q_0_ == gate_u_tree_tree_slot_token_q_0_);
-      assume (gold_u_tree_tree_slot_token_q_1_ == gate_u_tree_tree_slot_token_q_1_);
-      assume (gold_u_tree_tree_slot_rows_q_0_ == gate_u_tree_tree_slot_rows_q_0_);
-      assume (gold_u_tree_tree_slot_rows_q_1_ == gate_u_tree_tree_slot_rows_q_1_);
-      assume (gold_u_tree_tree_slot_word_q_0_ == gate_u_tree_tree_slot_word_q_0_);
-      assume (gold_u_tree_tree_slot_word_q_1_ == gate_u_tree_tree_slot_word_q_1_);
-      assume (gold_u_tree_tree_slot_tsize_q_0_ == gate_u_tree_tree_slot_tsize_q_0_);
-      assume (gold_u_tree_tree_slot_tsize_q_1_ == gate_u_tree_tree_slot_tsize_q_1_);
-      assume (gold_u_tree_tree_slot_base_q_0_ == gate_u_tree_tree_slot_base_q_0_);
-      assume (gold_u_tree_tree_slot_base_q_1_ == gate_u_tree_tree_slot_base_q_1_);
-      assume (gold_u_tree_tree_slot_windowed_q_0_ == gate_u_tree_tree_slot_windowed_q_0_);
-      assume (gold_u_tree_tree_slot_windowed_q_1_ == gate_u_tree_tree_slot_windowed_q_1_);
       assume (gold_u_burst_fifo_mem_q_0_ == gate_u_burst_fifo_mem_q_0_);
       assume (gold_u_burst_fifo_mem_q_1_ == gate_u_burst_fifo_mem_q_1_);
       assume (gold_u_burst_fifo_mem_q_2_ == gate_u_burst_fifo_mem_q_2_);
@@ -714,14 +652,14 @@ module M53_miter (
       assume (gold_deq_slot_kscale_q_1_ == gate_deq_slot_kscale_q_1_);
       assume (gold_deq_slot_smscale_q_0_ == gate_deq_slot_smscale_q_0_);
       assume (gold_deq_slot_smscale_q_1_ == gate_deq_slot_smscale_q_1_);
+      assume (gold_deq_slot_hd_q_0_ == gate_deq_slot_hd_q_0_);
+      assume (gold_deq_slot_hd_q_1_ == gate_deq_slot_hd_q_1_);
+      assume (gold_deq_slot_bfmt_q_0_ == gate_deq_slot_bfmt_q_0_);
+      assume (gold_deq_slot_bfmt_q_1_ == gate_deq_slot_bfmt_q_1_);
       assume (gold_deq_slot_smode_q_0_ == gate_deq_slot_smode_q_0_);
       assume (gold_deq_slot_smode_q_1_ == gate_deq_slot_smode_q_1_);
       assume (gold_deq_slot_dtype_q_0_ == gate_deq_slot_dtype_q_0_);
       assume (gold_deq_slot_dtype_q_1_ == gate_deq_slot_dtype_q_1_);
-      assume (gold_deq_slot_bfmt_q_0_ == gate_deq_slot_bfmt_q_0_);
-      assume (gold_deq_slot_bfmt_q_1_ == gate_deq_slot_bfmt_q_1_);
-      assume (gold_deq_slot_hd_q_0_ == gate_deq_slot_hd_q_0_);
-      assume (gold_deq_slot_hd_q_1_ == gate_deq_slot_hd_q_1_);
     end
   end
 
@@ -740,10 +678,6 @@ module M53_miter (
       assert (gold_deq_q_data == gate_deq_q_data);
       assert (gold_deq_q_nonfinite == gate_deq_q_nonfinite);
       assert (gold_deq_q_loaded == gate_deq_q_loaded);
-      assert (gold_deq_tree_we == gate_deq_tree_we);
-      assert (gold_deq_tree_bank == gate_deq_tree_bank);
-      assert (gold_deq_tree_bitmap == gate_deq_tree_bitmap);
-      assert (gold_deq_tree_lo == gate_deq_tree_lo);
       assert (gold_deq_rope_cfg_we == gate_deq_rope_cfg_we);
       assert (gold_deq_rope_cfg_bank == gate_deq_rope_cfg_bank);
       assert (gold_deq_rope_cfg_mode == gate_deq_rope_cfg_mode);
@@ -753,6 +687,7 @@ module M53_miter (
       assert (gold_deq_rope_cfg_tree == gate_deq_rope_cfg_tree);
       assert (gold_deq_rope_cfg_prefix == gate_deq_rope_cfg_prefix);
       assert (gold_deq_rope_cfg_tsize == gate_deq_rope_cfg_tsize);
+      assert (gold_deq_rope_cfg_alibi == gate_deq_rope_cfg_alibi);
       assert (gold_deq_rope_f_we == gate_deq_rope_f_we);
       assert (gold_deq_rope_f_bank == gate_deq_rope_f_bank);
       assert (gold_deq_rope_f_beat == gate_deq_rope_f_beat);
@@ -761,6 +696,19 @@ module M53_miter (
       assert (gold_deq_rope_map_bank == gate_deq_rope_map_bank);
       assert (gold_deq_rope_map_beat == gate_deq_rope_map_beat);
       assert (gold_deq_rope_map_data == gate_deq_rope_map_data);
+      assert (gold_deq_pop_slot == gate_deq_pop_slot);
+      assert (gold_deq_pop_reads == gate_deq_pop_reads);
+      assert (gold_deq_pop_word == gate_deq_pop_word);
+      assert (gold_deq_rsp_ok == gate_deq_rsp_ok);
+      assert (gold_deq_rsp_mask == gate_deq_rsp_mask);
+      assert (gold_deq_rsp_cap == gate_deq_rsp_cap);
+      assert (gold_deq_rsp_slope == gate_deq_rsp_slope);
+      assert (gold_deq_rsp_slot == gate_deq_rsp_slot);
+      assert (gold_deq_rsp_bank == gate_deq_rsp_bank);
+      assert (gold_deq_rsp_beat == gate_deq_rsp_beat);
+      assert (gold_deq_done == gate_deq_done);
+      assert (gold_deq_done_slot == gate_deq_done_slot);
+      assert (gold_deq_done_bank == gate_deq_done_bank);
       assert (gold_deq_ld_tag == gate_deq_ld_tag);
       assert (gold_deq_ld_dtype == gate_deq_ld_dtype);
       assert (gold_deq_ld_smode == gate_deq_ld_smode);
@@ -789,6 +737,11 @@ module M53_miter (
       assert (gold_deq_cur_mlen_q == gate_deq_cur_mlen_q);
       assert (gold_deq_cur_faddr_q == gate_deq_cur_faddr_q);
       assert (gold_deq_cur_flen_q == gate_deq_cur_flen_q);
+      assert (gold_deq_cur_cap_due_q == gate_deq_cur_cap_due_q);
+      assert (gold_deq_cur_slope_due_q == gate_deq_cur_slope_due_q);
+      assert (gold_deq_cur_laddr_q == gate_deq_cur_laddr_q);
+      assert (gold_deq_cur_sbeat_q == gate_deq_cur_sbeat_q);
+      assert (gold_deq_cur_slen_q == gate_deq_cur_slen_q);
       assert (gold_deq_cur_row_q == gate_deq_cur_row_q);
       assert (gold_deq_err_seen_q == gate_deq_err_seen_q);
       assert (gold_deq_arvalid_q == gate_deq_arvalid_q);
@@ -814,6 +767,7 @@ module M53_miter (
       assert (gold_deq_cfg_tree_q == gate_deq_cfg_tree_q);
       assert (gold_deq_cfg_prefix_q == gate_deq_cfg_prefix_q);
       assert (gold_deq_cfg_tsize_q == gate_deq_cfg_tsize_q);
+      assert (gold_deq_cfg_alibi_q == gate_deq_cfg_alibi_q);
       assert (gold_deq_wdata_q == gate_deq_wdata_q);
       assert (gold_deq_wnonfinite_q == gate_deq_wnonfinite_q);
       assert (gold_deq_loaded_q == gate_deq_loaded_q);
@@ -841,38 +795,6 @@ module M53_miter (
       assert (gold_u_burst_fifo_count_q == gate_u_burst_fifo_count_q);
       assert (gold_u_burst_fifo_rd_ptr_q == gate_u_burst_fifo_rd_ptr_q);
       assert (gold_u_burst_fifo_wr_ptr_q == gate_u_burst_fifo_wr_ptr_q);
-      assert (gold_u_tree_tree_lo_q == gate_u_tree_tree_lo_q);
-      assert (gold_u_tree_tree_bitmap_q == gate_u_tree_tree_bitmap_q);
-      assert (gold_u_tree_tree_bank_q == gate_u_tree_tree_bank_q);
-      assert (gold_u_tree_tree_we_q == gate_u_tree_tree_we_q);
-      assert (gold_u_tree_tree_windowed_s2 == gate_u_tree_tree_windowed_s2);
-      assert (gold_u_tree_tree_base_s2 == gate_u_tree_tree_base_s2);
-      assert (gold_u_tree_tree_count_s2 == gate_u_tree_tree_count_s2);
-      assert (gold_u_tree_tree_bits_s2 == gate_u_tree_tree_bits_s2);
-      assert (gold_u_tree_tree_we_s2 == gate_u_tree_tree_we_s2);
-      assert (gold_u_tree_tree_bank_s2 == gate_u_tree_tree_bank_s2);
-      assert (gold_u_tree_tree_slot_s2 == gate_u_tree_tree_slot_s2);
-      assert (gold_u_tree_tree_last_s2 == gate_u_tree_tree_last_s2);
-      assert (gold_u_tree_tree_windowed_s1 == gate_u_tree_tree_windowed_s1);
-      assert (gold_u_tree_tree_base_s1 == gate_u_tree_tree_base_s1);
-      assert (gold_u_tree_tree_bits_s1 == gate_u_tree_tree_bits_s1);
-      assert (gold_u_tree_tree_we_s1 == gate_u_tree_tree_we_s1);
-      assert (gold_u_tree_tree_bank_s1 == gate_u_tree_tree_bank_s1);
-      assert (gold_u_tree_tree_slot_s1 == gate_u_tree_tree_slot_s1);
-      assert (gold_u_tree_tree_last_s1 == gate_u_tree_tree_last_s1);
-      assert (gold_u_tree_tree_valid_s1 == gate_u_tree_tree_valid_s1);
-      assert (gold_u_tree_tree_slot_token_q_0_ == gate_u_tree_tree_slot_token_q_0_);
-      assert (gold_u_tree_tree_slot_token_q_1_ == gate_u_tree_tree_slot_token_q_1_);
-      assert (gold_u_tree_tree_slot_rows_q_0_ == gate_u_tree_tree_slot_rows_q_0_);
-      assert (gold_u_tree_tree_slot_rows_q_1_ == gate_u_tree_tree_slot_rows_q_1_);
-      assert (gold_u_tree_tree_slot_word_q_0_ == gate_u_tree_tree_slot_word_q_0_);
-      assert (gold_u_tree_tree_slot_word_q_1_ == gate_u_tree_tree_slot_word_q_1_);
-      assert (gold_u_tree_tree_slot_tsize_q_0_ == gate_u_tree_tree_slot_tsize_q_0_);
-      assert (gold_u_tree_tree_slot_tsize_q_1_ == gate_u_tree_tree_slot_tsize_q_1_);
-      assert (gold_u_tree_tree_slot_base_q_0_ == gate_u_tree_tree_slot_base_q_0_);
-      assert (gold_u_tree_tree_slot_base_q_1_ == gate_u_tree_tree_slot_base_q_1_);
-      assert (gold_u_tree_tree_slot_windowed_q_0_ == gate_u_tree_tree_slot_windowed_q_0_);
-      assert (gold_u_tree_tree_slot_windowed_q_1_ == gate_u_tree_tree_slot_windowed_q_1_);
       assert (gold_u_burst_fifo_mem_q_0_ == gate_u_burst_fifo_mem_q_0_);
       assert (gold_u_burst_fifo_mem_q_1_ == gate_u_burst_fifo_mem_q_1_);
       assert (gold_u_burst_fifo_mem_q_2_ == gate_u_burst_fifo_mem_q_2_);
@@ -895,14 +817,14 @@ module M53_miter (
       assert (gold_deq_slot_kscale_q_1_ == gate_deq_slot_kscale_q_1_);
       assert (gold_deq_slot_smscale_q_0_ == gate_deq_slot_smscale_q_0_);
       assert (gold_deq_slot_smscale_q_1_ == gate_deq_slot_smscale_q_1_);
+      assert (gold_deq_slot_hd_q_0_ == gate_deq_slot_hd_q_0_);
+      assert (gold_deq_slot_hd_q_1_ == gate_deq_slot_hd_q_1_);
+      assert (gold_deq_slot_bfmt_q_0_ == gate_deq_slot_bfmt_q_0_);
+      assert (gold_deq_slot_bfmt_q_1_ == gate_deq_slot_bfmt_q_1_);
       assert (gold_deq_slot_smode_q_0_ == gate_deq_slot_smode_q_0_);
       assert (gold_deq_slot_smode_q_1_ == gate_deq_slot_smode_q_1_);
       assert (gold_deq_slot_dtype_q_0_ == gate_deq_slot_dtype_q_0_);
       assert (gold_deq_slot_dtype_q_1_ == gate_deq_slot_dtype_q_1_);
-      assert (gold_deq_slot_bfmt_q_0_ == gate_deq_slot_bfmt_q_0_);
-      assert (gold_deq_slot_bfmt_q_1_ == gate_deq_slot_bfmt_q_1_);
-      assert (gold_deq_slot_hd_q_0_ == gate_deq_slot_hd_q_0_);
-      assert (gold_deq_slot_hd_q_1_ == gate_deq_slot_hd_q_1_);
       if (gold_deq_state_q == ST_ISSUE) assert (gold_deq_cur_freq_due_q == gate_deq_cur_freq_due_q);
     end
   end
