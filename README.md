@@ -13,9 +13,9 @@ reference model Python.
    M port <------> hh_cmd ---> hh_seq ---> hh_bt ---> hh_kvf <---- K port, V port
    (256 bit)  ^        (hh_mport)                       |  K chunk     V chunk, fixed delay
               |                  |                      v               |
-              |                  +-----> hh_deq ---> hh_rope ---> hh_score ---> hh_wgt ---> hh_out
-              |                              |                                                |
-              +------------------------------+---------------------------- hh_mrg <-----------+
+              |                  +-----> hh_deq ---> hh_rope ---> hh_score ---> hh_logit ---> hh_wgt ---> hh_out
+              |                              |                                                                |
+              +------------------------------+-------------------------------------------- hh_mrg <-----------+
 ```
 
 ## Features
@@ -51,6 +51,16 @@ reference model Python.
   `hh_rope` holds a multiplier-free rotator for each pair of a chunk and
   compensates its gain inside the unit. Queries arrive rotated by the host,
   V is not rotated, and jobs without rotation keep their results bit for bit.
+- Logit soft-capping and ALiBi bias. A decode, prefill or partition job,
+  RoPE, FP4 and tree jobs included, may cap its scores as c · tanh(s / c) and
+  add the bias m · (p_k - p_q) of each query head's slope, the cap first.
+  Software folds 1/c into the softmax scale, so the engine computes
+  CAP · T(u) with no divider, T being the engine's tanh from a generated
+  table of quadratic segments. CAP and the slopes come from a logit record
+  that each pass reads with its queries.
+  `hh_logit` applies both between `hh_score` and `hh_wgt` in 12 cycles, tree
+  keys take their depth positions from `hh_rope`, and jobs without these
+  bits keep their results and timing bit for bit.
 - Non-finite inputs poison only their rows. Malformed descriptors are rejected
   at parse, out-of-pool block-table entries abort the job before any read to
   them, and bus errors and the watchdog end only their job.
@@ -66,7 +76,7 @@ reference model Python.
 | `model/` | Murphi models of the K/V read protocol and of reorder-buffer slot reuse |
 | `sw/` | C register header |
 | `syn/` | constraints of synthesis and layout, layout settings (`syn/pnr`) |
-| `scripts/` | PWL table generator, mutant script, layout report check |
+| `scripts/` | PWL, RoPE and tanh table generators, mutant script, layout report check |
 | `tools/` | commands and notes of the simulator, synthesis, layout and equivalence tools |
 
 ## Build and test
@@ -132,6 +142,14 @@ These run outside CI. The tools each step uses are listed in
 | FP4 NV, one job over 8 KV heads | 0.90 | 0.950 | `make test` (`fp4_perf_nv_heads`, seed 213) |
 | FP4 NV decode stream, d = 256 | 0.45 | 0.483 | `make test` (`fp4_perf_nv_d256`, seed 214) |
 | FP4 NV prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.891 | `make test` (`fp4_perf_nv_prefill`, seed 215) |
+| soft-cap decode stream, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.917 | `make test` (`perf_softcap_stream`, seed 371) |
+| ALiBi decode stream, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.916 | `make test` (`perf_alibi_stream`, seed 372) |
+| soft cap and ALiBi, one job over 8 KV heads | 0.90 | 0.914 | `make test` (`perf_logit_heads`, seed 373) |
+| soft-cap prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.868 | `make test` (`perf_softcap_prefill`, seed 374) |
+| ALiBi prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.869 | `make test` (`perf_alibi_prefill`, seed 375) |
+| RoPE and soft-cap prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.861 | `make test` (`perf_rope_softcap_prefill`, seed 376) |
+| soft-cap decode, d = 256, FP8, stream | 0.45 | 0.460 | `make test` (`perf_softcap_d256`, seed 377) |
+| ALiBi tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.912 | `make test` (`perf_alibi_tree_g1`, seed 378) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
 | accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
@@ -139,11 +157,15 @@ These run outside CI. The tools each step uses are listed in
 | accuracy of RoPE, the review's RP-3 case just inside the per-pair bound, and outside it | as above inside, reported outside | 5.4e-5 inside, 0.462 outside | `make accuracy` |
 | accuracy of FP4 jobs: MX and NV, d = 64, 128 and 256, scale modes 0 and 1 (all 12 combinations), 4K and 16K keys, spreads 10 to 40, block scales 2^-3 to 2^3 across each key, whole and split | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 1.7e-5, worst element 1.7e-5 | `make accuracy` |
 | accuracy of FP4, the review's FP-1 case just inside the chunk condition, and outside it | as above inside, reported outside | 2.5e-14 inside, 1.0 outside | `make accuracy` |
-| BF16 output against float64 | reported | worst 99.9th percentile 2.5e-3 | `make accuracy` |
-| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`) |
-| line and branch coverage from a random initial state, and the 159 cover points | 90 % | 99.6 % lines, 99.4 % branches, 159 points hit | `make coverage` |
+| accuracy of soft-cap and ALiBi jobs: 18 contexts to 16K keys, caps 5 to 100, slope sets of 8 to 64 heads, spreads of u to 40, with RoPE, FP4 and trees, whole and split | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.5e-5, worst element 4.0e-5 | `make accuracy` |
+| the engine's tanh T against float64 tanh, 2^24 inputs over every binade and segment edge | 2^-18 relative | worst 5.1e-7 (2^-20.9) | `make accuracy` |
+| accuracy of soft cap, the review's SC-1 case inside the restated domain, and under the old condition | as above inside, reported outside | 1.15e-4 inside, 1.13e-2 outside | `make accuracy` |
+| BF16 output against float64 | reported | worst 99.9th percentile 3.0e-3 | `make accuracy` |
+| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`, `logit_read_errors`, `logit_late_errors`) |
+| line and branch coverage from a random initial state, and the 198 cover points | 90 % | 99.7 % lines, 99.4 % branches, 198 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
-| mutants | every row killed or proved, at most 2 waived | 69 rows: 50 killed, 17 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72 and M76 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| mutants | every row killed or proved, at most 2 waived | 79 rows: 59 killed, 18 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72, M76 and M83 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| the first seed of every test of the list, with soft cap and ALiBi | no failure | 208 runs passed (125.1 CPU minutes on a loaded machine) | `make test SEEDS_PER_TEST=1` |
 | every test of the list on every listed seed, on the RTL of release 1.3 | no failure | 278 runs passed (100.6 CPU minutes) | `make test` |
 | seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 501, on the RTL of release 1.3 (release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 137 runs passed (40.9 CPU minutes) | `make soak SOAK_SEEDS=501` |
 
@@ -246,10 +268,11 @@ is proved equal to that synthesized netlist.
   went past 15 GB and was stopped. Paths across the lane's borders are timed
   by the flat `hh_out_row` run at the unit budget of `syn/unit.sdc`, not in
   the engine's own run.
-- The BF16 output's 99.9th-percentile error is 2.5e-3 of max abs(V) (INT8,
-  1,024 keys, spread 40), above 2^-9, from the BF16 rounding alone. The FP32
-  result it is rounded from meets the target, and the output is checked to be
-  its exact rounding.
+- The BF16 output's 99.9th-percentile error is 3.0e-3 of max abs(V) (an
+  INT8 tree job with ALiBi at d = 256), and 2.5e-3 without a soft cap or
+  ALiBi (INT8, 1,024 keys, spread 40), above 2^-9, from the BF16 rounding
+  alone. The FP32 result it is rounded from meets the target, and the output
+  is checked to be its exact rounding.
 - Accuracy outside the stated domain of the arithmetic note is not held to
   the target. Products that cancel in the aligned window reach an error of
   6.1e-2 of max abs(V) and scores near 2^17 reach 3.8e-3 (`make accuracy`
@@ -264,7 +287,7 @@ is proved equal to that synthesized netlist.
   is reported, and no order, code or result changes.
 - The START-wait assertion of the entry gate is rarely stressed in
   simulation: in the fetch unit's bench only `kvf_errors` makes a START wait
-  (four waits, the longest 19 cycles against the bound of 39). Its formal
+  (four waits, the longest 19 cycles against the bound of 51). Its formal
   proof holds.
 - `kvf_latency_drop` returns K beats into unread slots only with keys of 64
   bytes, two to a beat. With keys of a whole beat the planner reserves a
@@ -345,7 +368,8 @@ is proved equal to that synthesized netlist.
   assumption of the proof, asserted in every simulation (`a_key_order`) but
   not proved, and the step from the accumulator to p F is taken from the
   proof of `hh_rope_phase` rather than proved in one model. The proof takes
-  about 10 minutes of CPU time, the longest of `make formal`.
+  about 14 minutes of CPU time (18 minutes of wall time), the longest of
+  `make formal`, since tree passes with ALiBi also take the long path.
 - Every key passes through the lanes of `hh_rope`, so tests without rotation
   already reach every line and branch of the unit. Its line and branch
   figures therefore say little about rotation, and the RoPE cover points of
@@ -391,11 +415,11 @@ is proved equal to that synthesized netlist.
   `a_read_v_resident`).
 - Block-scale runs are cut at every 256-byte boundary, so a run that starts
   inside a 256-byte window can take one burst more than it needs.
-- The synthesis of `hh_kvf` alone at 3,000 ps meets it by 1 ps (`make
-  synth-unit UNIT=hh_kvf`), on a path from the item FIFO's read pointer
-  through the gate to its count, and the gate alone by 5 ps. Synthesis trades
-  spare time for area, and its speed estimate leaves about 1,275 ps, but the
-  margin as reported is thin.
+- The units that the soft-cap and ALiBi work changed were synthesized alone at
+  3,000 ps (`make synth-unit`) and meet it, `hh_logit` by 6 ps (the pass bank
+  register's fan-out into the slope multiply), `hh_deq` by 18 ps and
+  `hh_rope` by 19 ps. Synthesis trades spare time for area, so these margins
+  move between equivalent builds.
 - The design review's FP-1 case lies outside the arithmetic note's chunk
   condition: chunk sums of 1.5 · 2^128 and 2^128 saturate before the
   per-head scale, and the FP32 result errs by 1.0 of the largest abs(V)
@@ -404,17 +428,60 @@ is proved equal to that synthesized netlist.
   eight seeds, against the limit of 2,000, because its faults fall on d = 256
   jobs with 1 KB scale runs and latencies of up to 600 cycles.
 - Some constants of the FP4 logic are declared more than once: the field
-  positions of a scale-run request in `hh_kvf_plan` and `hh_kvf_scale`, the
-  width of a beat part in `hh_kvf`, `hh_kvf_gate` and `hh_kvf_lane`, and the
-  FP8 exponent offset and subnormal exponent in `hh_deq_elem` and
+  positions of a scale-run request in `hh_kvf_plan` and `hh_kvf_scale`, and
+  the FP8 exponent offset and subnormal exponent in `hh_deq_elem` and
   `hh_deq_chunk`. The definitions file could hold each once.
-- The coverage run takes 24 runs, each a test and a seed: 21 picked as the
+- The coverage run takes 36 runs, each a test and a seed: 21 picked as the
   cheapest set that reaches every line, branch and cover point of the 43
-  runs they replaced, and three FP4 runs picked for the FP4 cover points. The
-  set has no slack, so it is picked again (`cov_report.py --pick`) whenever
-  tests or the RTL change.
+  runs they replaced, three FP4 runs picked for the FP4 cover points, and
+  twelve logit runs picked for the logit cover points. The set has no slack
+  and has not been picked again from the whole list since the logit work.
+  It is to be picked again (`cov_report.py --pick`) whenever tests or the
+  RTL change.
+
+- Release 1.4 is not yet named. Soft-capping and ALiBi pass every check of
+  `make ci`, but `make synth` (the whole engine), `make pnr` with its proofs
+  against the RTL (`hh_logit` among them) and `make gate` have not been run
+  on this RTL, and the VERSION register still reads 1.3.
+- The design review's SC-1 case under the old domain condition (sc at the
+  note's bound, CAP = 100) errs by 1.13e-2 of max abs(V) (`make accuracy`).
+  Inside the restated domain, where the conditions on sc apply to sc · CAP,
+  it errs by 1.15e-4.
+- The rule that `hh_deq` writes a logit bank only after the bank's free pulse
+  (SC-2) is asserted in every simulation (`hh_deq_chk`) but not proved. The
+  proof of `hh_logit` assumes it, and runs at one row with every operand
+  tied to zero, so it covers the path, the banks and the free pulse, and the
+  arithmetic is checked by the unit bench against the model.
+- The SC-2 tests answer the logit-record reads at once, so that a freed bank
+  is reused as soon as it can be, but only the cover points and the bound
+  checkers show that the hazard window is reached. The cover points of the
+  distances and of the bank changes rebuild the bank from the ports, on the
+  assumption that `hh_deq` writes the settings of every pass.
+- `hh_deq_logit` registers the bank write's data, about 480 flops, although
+  registering the enables and the slot index alone would write the same
+  values a cycle later.
+- The V line of the entry gate grew to 50 stages for the longest V delay, and
+  a START now waits at most 51 cycles for it to drain. At a pass end of a job
+  without logit it drains about three cycles before the output array is
+  released, so a shorter END sequence in `hh_wgt` would let
+  the V line, not the release, set the pass switch.
+- Mutant M87 turns the step of a loop in `hh_logit_path` around, so the
+  loop runs through about 2^32 steps at every clock edge before
+  `a_long_latency` of `hh_logit_chk` kills it, about 340 s of CPU time, the
+  most of any row. The miter of M53 lists the registers and ports of
+  `hh_deq_qload` and has to be written again whenever they change.
+- The tanh table is fitted with NumPy's least squares, so a build of NumPy
+  with another BLAS could round a coefficient differently, and the
+  generator's check of the committed table would then fail, as the PWL
+  table generator could.
 
 ## Release
+
+The tree after release 1.3 adds logit soft-capping and ALiBi bias, the fourth
+item of the later work, with its specification, model, RTL, tests, cover
+points, mutant rows and formal proof, and passes `make ci`. It becomes release
+1.4 once synthesis, layout and the gate-level runs have been run on it (see
+the known issues). The backward pass is not built.
 
 Release 1.3 is the tree of the commit that names it (tagged `v1.3`). It adds
 block-scaled FP4 key-value caches, the third item of the later work, to every
