@@ -296,9 +296,13 @@ is proved equal to that synthesized netlist.
   K and 24 V returns), not a minimum per drop.
 - In the gate-level runs, 8,024 register bits that synthesis turned into
   constants start known rather than at X (2,901 before the RoPE work).
-- CI takes 74 minutes on two cores (CI below), inside its limit of 120
-  minutes but far above the half hour that it aims at. Most of it is `make
-  test` (63 minutes of CPU time) and the mutant runs (21).
+- CI misses its aim of half an hour. On eight cores, loaded by other work
+  for half the run, it took 52 minutes and 230 minutes of CPU time (CI
+  below), so even a quiet eight-core machine needs more than half an hour,
+  and a two-core machine would need close to CI's limit of 120 minutes (145
+  CPU minutes took 74 minutes there for release 1.3). Most of it is `make
+  test` (124 minutes of CPU time, doubled by the logit tests), the mutant
+  runs (31) and `make coverage` (25). No test was dropped.
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
   `rtl/common`). A generator that comes to read a file elsewhere needs its
@@ -465,6 +469,11 @@ is proved equal to that synthesized netlist.
   without logit it drains about three cycles before the output array is
   released, so a shorter END sequence in `hh_wgt` would let
   the V line, not the release, set the pass switch.
+- `hh_logit_path` repeats about 40 lines of `hh_rope_path` (the path choice
+  and bank count from every START, and the side pipeline of the long path),
+  with its own latency and free pulse. One module with the latency as a
+  parameter could serve both, but `hh_rope_path` and its proofs and mutant
+  rows were left as they are for this work.
 - Mutant M87 turns the step of a loop in `hh_logit_path` around, so the
   loop runs through about 2^32 steps at every clock edge before
   `a_long_latency` of `hh_logit_chk` kills it, about 340 s of CPU time, the
@@ -519,34 +528,28 @@ and the runs whose cases are written by the model share those cases through a
 store keyed on the generator's inputs, so coverage and the mutants copy the
 cases that `make test` wrote. The longest runs start first. The coverage
 build compiles its evaluation code at -Og, which takes 40 % less compile CPU
-than -O1 for runs a fifth longer, and `make coverage` runs the 24 test and
+than -O1 for runs a fifth longer, and `make coverage` runs the 36 test and
 seed runs of `dv/coverage/README.rst`. `make formal` runs each task of a
 proof file on its own, longest first.
 
-In a clean clone with an empty HOME, `.ci/run` passed on this tree in 25.4
-minutes of wall time and 130 minutes of CPU time, pinned to six cores of the
-eight-core machine of our development while a second run of it used the
-other two (the installs were already in the package cache).
+In a clean clone with an empty HOME, `.ci/run` passed on this tree in 52.3
+minutes of wall time and 230 minutes of CPU time on the eight-core machine of
+our development, which for its first half also ran a coverage run of the
+whole test list on four cores (the installs were already in the package
+cache).
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 2.5 minutes | 1.6 minutes |
-| `make test` (175 runs) | 14.3 minutes | 62.9 minutes |
-| `make accuracy` | 1.9 minutes | 6.9 minutes |
-| coverage build, in the background | 4.5 minutes | 6.7 minutes |
-| `make coverage` (24 runs) | 1.3 minutes | 6.4 minutes |
-| `make formal`, in the background | 18.0 minutes | 24.6 minutes |
-| `make mutants` (69 rows) | 5.1 minutes | 20.5 minutes |
+| `make lint`, `make elab`, `make test-model` | 4.7 minutes | 2.0 minutes |
+| `make test` (208 runs) | 28.5 minutes | 123.7 minutes |
+| `make accuracy` | 3.4 minutes | 14.3 minutes |
+| coverage build, in the background | 7.0 minutes | 7.6 minutes |
+| `make coverage` (36 runs) | 7.4 minutes | 25.2 minutes |
+| `make formal`, in the background | 32.4 minutes | 26.8 minutes |
+| `make mutants` (79 rows) | 8.3 minutes | 30.6 minutes |
 
-On all eight cores the tree of release 1.2 with the FP4 work took 18.5
-minutes and 117 minutes of CPU time. Release 1.3 adds the scale-ring proof,
-deeper base cases and the planner's scale-run property (about 7 minutes of
-CPU time in `make formal`), one test and larger FP4 parse and partition
-cases.
-
-Pinned to the other two cores, the second run passed in 74.2 minutes of wall
-time and 145 minutes of CPU time, inside CI's limit of 120 minutes but far
-above the half hour that CI aims at. There `make test` alone took 51.6
-minutes and `make formal` 31.7 minutes beside it. The six-core run and then a
-run of every seed of the test list used the other cores meanwhile, so the
-figure is that of a busy machine.
+The soft-cap and ALiBi work nearly doubled the CPU time of `make test` (62.9
+minutes for release 1.3) with 45 test rows, among them eight throughput runs,
+the three prefills taking about five minutes of CPU time each. Release 1.3
+took 25.4 minutes and 130 minutes of CPU time, pinned to six cores, and 74.2
+minutes and 145 minutes of CPU time pinned to two.
