@@ -103,7 +103,7 @@ Otherwise the write is ignored and answered SLVERR.
 offset name               access reset        description
 ====== ================== ====== ============ ====================================
 0x000  ID                 RO     0x48484154   "HHAT"
-0x004  VERSION            RO     0x00010003   major 1, minor 3
+0x004  VERSION            RO     0x00010004   major 1, minor 4
 0x008  CTRL               RW     0            bit 0 ENABLE, bit 1 QUIESCE
 0x00C  STATUS             RO     0x00000005   engine state (see below)
 0x010  IRQ_STATUS         W1C    0            interrupt causes

@@ -50,7 +50,7 @@
 
 /* RESET VALUES */
 #define HH_ID_RESET             0x48484154u
-#define HH_VERSION_RESET        0x00010003u
+#define HH_VERSION_RESET        0x00010004u
 #define HH_CTRL_RESET           0x00000000u
 #define HH_STATUS_RESET         0x00000005u /* IDLE and QUIET */
 #define HH_IRQ_STATUS_RESET     0x00000000u
@@ -95,7 +95,7 @@
 #define HH_QUIET_CYCLES         4096u /* STATUS.QUIET after reset */
 
 #define HH_ID_VALUE      0x48484154u /* "HHAT" */
-#define HH_VERSION_VALUE 0x00010003u
+#define HH_VERSION_VALUE 0x00010004u
 
 /* CTRL */
 #define HH_CTRL_ENABLE  (1u << 0)

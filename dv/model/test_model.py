@@ -87,7 +87,7 @@ def test_mask_base_registers_and_version():
     assert writes[0x098] == 0x1234_5000 and writes[0x09C] == 0xBEEF
     assert model.Regs().mask_base == 0 and dict(model.Regs().writes())[0x098] == 0
     assert model.Regs(mask_base=0x1_0000_0000_0FFF).mask_table == 0
-    assert model.VERSION == 0x0001_0003
+    assert model.VERSION == 0x0001_0004
 
 
 def test_completion_entry_fields():

@@ -49,7 +49,7 @@ localparam [11:0] REG_LOGIT_BASE_LO = 12'h0D0;
 localparam [11:0] REG_LOGIT_BASE_HI = 12'h0D4;
 
 localparam [31:0] HH_ID_VALUE = 32'h4848_4154;  // "HHAT"
-localparam [31:0] HH_VERSION_VALUE = 32'h0001_0003;
+localparam [31:0] HH_VERSION_VALUE = 32'h0001_0004;
 
 // CTRL
 localparam CTRL_ENABLE_BIT = 0;
