@@ -507,7 +507,11 @@ README carries every row that is not yet covered.
        record reads answered at once, bit-exact against the model), the
        bound assertions of ``hh_logit_chk`` (no bank written while an item
        of its pass is inside) and ``hh_deq_chk`` (no logit write before the
-       free pulse), and the formal proof ``hh_logit``
+       free pulse, every write to its pass's bank, settings first and in the
+       cycle of the credit), and the formal proofs ``hh_logit`` (no bank
+       written under its pass, given the write rule) and ``hh_deq_logit``
+       (the write rule, on ``hh_deq`` as it ships, given the free pulse
+       that ``hh_logit`` proves)
      - passes
    * - SC-3
      - Window W above 64. The tree pass starts at PREFIX - W + 1 and the

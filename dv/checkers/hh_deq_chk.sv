@@ -724,6 +724,43 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     deq_logit_cfg_we |-> (deq_logit_cfg_bank == logit_cfgs[0]));
 
+  // The pass being written is the next to earn its credit. Its settings come once,
+  // no later than its CAP, slopes, positions and credit, and in the credit's cycle.
+  logic logit_cfg_held;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) logit_cfg_held <= 1'b0;
+    else if (deq_q_loaded) logit_cfg_held <= 1'b0;
+    else if (deq_logit_cfg_we) logit_cfg_held <= 1'b1;
+  end
+
+  wire logit_rows_we = (deq_logit_slope_we != '0) || (deq_logit_qpos_we != '0);
+
+  a_logit_cap_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq_logit_cap_we |-> (deq_logit_cap_bank == credits[0]));
+
+  a_logit_slope_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_logit_slope_we != '0) |-> (deq_logit_slope_bank == credits[0]));
+
+  a_logit_qpos_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_logit_qpos_we != '0) |-> (deq_logit_qpos_bank == credits[0]));
+
+  a_logit_cfg_once :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_logit_cfg_we |-> !logit_cfg_held);
+
+  a_logit_cfg_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_logit_cap_we || logit_rows_we || deq_q_loaded) |-> (logit_cfg_held || deq_logit_cfg_we));
+
+  a_logit_cfg_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_q_loaded == deq_logit_cfg_we);
+
+  // A free pulse names a credited pass not yet freed, as the bank proof assumes
+  a_logit_free_known :
+  assert property (@(posedge clk) disable iff (!rst_n) logit_bank_free |-> (logit_frees < credits));
+
   // No write before the bank's free pulse
   a_logit_cfg_free :
   assert property (@(posedge clk) disable iff (!rst_n)

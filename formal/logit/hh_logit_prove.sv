@@ -173,8 +173,9 @@ module hh_logit_prove (
   // WRITE RULE OF HH_DEQ
   // hh_deq writes pass n into bank n mod 2, settings first, and only in cycles
   // after the free pulse of pass n - 2, the pass that last used the bank. It
-  // then counts pass n as loaded, and the gate lets a START in only for a
-  // loaded pass.
+  // counts pass n as loaded in the cycle of its settings or later, and the gate
+  // lets a START in only for a loaded pass. The hh_deq_logit proof shows the
+  // write and load rules for hh_deq.
   wire [2:0] loaded_ahead = load_count_q - start_count_q;
   wire [2:0] held_passes = load_count_q - free_count_q;
 
@@ -185,7 +186,7 @@ module hh_logit_prove (
         assume (held_passes <= 3'd1);
       end
       if (cap_we || slope_we || qpos_we || deq_loaded) assume (cfg_written_q || cfg_we);
-      if (deq_loaded) assume (!cfg_we && (held_passes <= 3'd1));
+      if (deq_loaded) assume (held_passes <= 3'd1);
       if (arrive_start) assume (loaded_ahead != 3'd0);
     end
   end
@@ -233,6 +234,8 @@ module hh_logit_prove (
         else if (score_valid) assert ({logit_kind, logit_tag} == {score_kind, score_tag});
       // A bank is freed once per END, as the END leaves
       assert (logit_bank_free == (logit_valid && (logit_kind == KIND_END)));
+      // A free pulse names a loaded pass not yet freed
+      if (logit_bank_free) assert (held_passes != 3'd0);
       // No bank is written while an item of its pass is inside
       if (any_write) assert (!bank_inside[write_bank]);
     end
