@@ -196,11 +196,6 @@ module hh_cmd_chk #(
   assert property (mrg_done_valid |-> jobs_busy[mrg_done_tag] && !jobs_done[mrg_done_tag]);
 
   // RINGS
-  // A write response retires a slot that was free when its entry was issued.
-  a_cring_bound :
-  assert property (cmpl_retire |->
-                   regs_cring_size != 4'd0 &&
-                   ((cmpl_prod - regs_cring_cons) >> regs_cring_size) == 16'd0);
   a_no_fetch_when_off :
   assert property ($rose(cmd_m_arvalid) |-> $past(regs_dring_size != 4'd0 && !regs_quiesce));
 
@@ -236,6 +231,39 @@ module hh_cmd_chk #(
   assert property (cmd_m_awvalid |-> cmd_m_wdata[63:48] == cmpl_next);
   a_cmpl_after_desc :
   assert property (cmd_m_awvalid |-> 16'(desc_next - cmpl_next) != 16'd0);
+
+  // COMPLETION RING ROOM
+  // A write response retires an issued entry whose slot was free under CRING_CONS
+  // as it stood when the entry was issued, in the cycle before its AW first shows.
+  // Software may write CONS anywhere while the entry is in flight, so its value at
+  // the response says nothing.
+  logic [15:0] cons_last;
+  logic aw_held;
+  logic [3:0] entry_open;  // issued and not answered, by index mod 4
+  logic [15:0] entry_cons[4];  // CONS at the issue of that entry
+
+  wire aw_issue = cmd_m_awvalid && !aw_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cons_last  <= '0;
+      aw_held    <= 1'b0;
+      entry_open <= '0;
+    end else begin
+      cons_last <= regs_cring_cons;
+      aw_held   <= cmd_m_awvalid && !mp_cmd_awready;
+      if (cmpl_retire) entry_open[cmpl_prod[1:0]] <= 1'b0;
+      if (aw_issue) begin
+        entry_open[cmpl_next[1:0]] <= 1'b1;
+        entry_cons[cmpl_next[1:0]] <= cons_last;
+      end
+    end
+  end
+
+  a_cring_bound :
+  assert property (cmpl_retire |->
+                   regs_cring_size != 4'd0 && entry_open[cmpl_prod[1:0]] &&
+                   ((cmpl_prod - entry_cons[cmpl_prod[1:0]]) >> regs_cring_size) == 16'd0);
 
   // INTERRUPTS
   // A cause raised in the cycle of its write-one-to-clear stays set.

@@ -57,8 +57,11 @@ module hh_cmd_cmpl_prop_chk (
   logic [RING_IDX_W-1:0] aw_count_q;
   logic [RING_IDX_W-1:0] w_count_q;
   logic [RING_IDX_W-1:0] b_count_q;
+  logic [RING_IDX_W-1:0] cons_last_q;  // CRING_CONS one cycle earlier
+  logic aw_held_q;  // an AW left untaken in the previous cycle
 
   wire aw_take = cmd_m_awvalid && mp_cmd_awready;
+  wire aw_issue = cmd_m_awvalid && !aw_held_q;  // first cycle of an entry's AW
   wire w_take = cmd_m_wvalid && mp_cmd_wready;
   wire [TAG_W-1:0] w_tag = w_count_q[TAG_W-1:0];
   wire [RING_IDX_W-1:0] slot_mask = ~({RING_IDX_W{1'b1}} << regs_cring_size);
@@ -67,13 +70,17 @@ module hh_cmd_cmpl_prop_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_count_q <= '0;
-      w_count_q  <= '0;
-      b_count_q  <= '0;
+      aw_count_q  <= '0;
+      w_count_q   <= '0;
+      b_count_q   <= '0;
+      cons_last_q <= '0;
+      aw_held_q   <= 1'b0;
     end else begin
       if (aw_take) aw_count_q <= aw_count_q + 1'b1;
       if (w_take) w_count_q <= w_count_q + 1'b1;
       if (mp_cmd_bvalid) b_count_q <= b_count_q + 1'b1;
+      cons_last_q <= regs_cring_cons;
+      aw_held_q   <= cmd_m_awvalid && !mp_cmd_awready;
     end
   end
 
@@ -108,8 +115,10 @@ module hh_cmd_cmpl_prop_chk (
   // SLOTS
   a_entry_slot :
   assert property (aw_take |-> cmd_m_awaddr == slot_addr && cmd_m_awlen == '0);
+  // An entry is issued on CRING_CONS as it stands in the cycle before its AW first
+  // shows. Software may move CONS anywhere after that.
   a_slot_released :
-  assert property (aw_take |-> RING_IDX_W'(aw_count_q - regs_cring_cons) < entries);
+  assert property (aw_issue |-> RING_IDX_W'(aw_count_q - cons_last_q) < entries);
 
   // PRODUCER INDEX
   a_prod_counts_answers :
@@ -119,8 +128,7 @@ module hh_cmd_cmpl_prop_chk (
                    RING_IDX_W'(aw_count_q - b_count_q) <= NUM_TAGS);
 
   // INDUCTION INVARIANTS
-  // Each issued entry is held on AW and W until taken, and entries in flight
-  // stay within the slots software has released.
+  // Each issued entry is held on AW and W until taken.
   a_issue_count :
   assert property (issue_idx == aw_count_q + RING_IDX_W'(cmd_m_awvalid) &&
                    issue_idx == w_count_q + RING_IDX_W'(cmd_m_wvalid));
@@ -133,12 +141,6 @@ module hh_cmd_cmpl_prop_chk (
   assert property (hh_cmd.u_jobs.alloc_q == TAG_W'(jobs_oldest + busy_count));
   a_issued_in_table :
   assert property (issued <= RING_IDX_W'(busy_count) && table_ok);
-  // Checked only while software keeps CRING_CONS within the ring behind the
-  // producer, as the proof's environment does. Register tests write it freely.
-  wire cons_behind = RING_IDX_W'(cmpl_prod - regs_cring_cons) <= entries;
-  a_ring_claimed :
-  assert property (cons_behind |-> RING_IDX_W'(issue_idx - regs_cring_cons) <= entries &&
-                   RING_IDX_W'(b_count_q - regs_cring_cons) <= RING_IDX_W'(issue_idx - regs_cring_cons));
   a_entry_held :
   assert property (cmd_m_wvalid |-> cmd_m_wdata[C_DINDEX_LSB+:C_DINDEX_W] == w_count_q);
   a_slot_held :

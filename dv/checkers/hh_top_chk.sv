@@ -161,6 +161,7 @@ module hh_top_chk (
   localparam int M_SIZE = 5;
   localparam int CMPL_SPAN_LOG2 = 5;  // 32-byte entries
   localparam int LIVE_COUNT_W = 16;
+  localparam int CONS_LAG = 4;  // cycles from a CONS handshake to the engine, at most
 
   // ENGINE RESET STATE
   // The engine leaves reset on the second rising edge after rst_n rises and then
@@ -360,7 +361,7 @@ module hh_top_chk (
   logic [31:0] cring_log2;
   logic [15:0] dring_head;
   logic [15:0] cring_cons;
-  logic [15:0] cring_cons_q;  // as the room check reads it, one cycle late
+  logic [15:0] cons_seen[CONS_LAG];  // as the room check reads it, newest first
   logic [31:0] irq_enable;
   bit irq_enable_pending;  // an IRQ_ENABLE write is accepted but not yet answered
 
@@ -416,12 +417,16 @@ module hh_top_chk (
     end
   end
 
-  // A CONS write reaches the engine at least a cycle after its handshake, so the
-  // room check reads the shadow as it stood a cycle earlier. This also keeps the
-  // two blocks from racing on the same edge.
+  // A CONS write reaches the engine a few cycles after its handshake, so the room
+  // check takes every value the shadow held over the last CONS_LAG cycles. Reading
+  // it through flops also keeps the two blocks from racing on the same edge.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cring_cons_q <= '0;
-    else cring_cons_q <= cring_cons;
+    if (!rst_n) begin
+      foreach (cons_seen[i]) cons_seen[i] <= '0;
+    end else begin
+      cons_seen[0] <= cring_cons;
+      for (int i = 1; i < CONS_LAG; i++) cons_seen[i] <= cons_seen[i-1];
+    end
   end
 
   // INTERRUPT
@@ -466,13 +471,19 @@ module hh_top_chk (
 
   // COMPLETION ORDER
   // The n-th completion entry after reset sits in slot n, names descriptor n, was
-  // submitted, and finds room in the ring.
+  // submitted, and finds room in the ring. The engine may issue entry n at any time
+  // after the write response of entry n - 4, because at most four jobs are in flight,
+  // and software may write CRING_CONS anywhere meanwhile. The entry therefore needs a
+  // free slot under some CONS value seen since that response, not under the value at
+  // its handshake.
   bit aw_is_cmpl[$];
   logic [ADDR_W-1:0] aw_cmpl_addr[$];
   logic [M_DATA_W-1:0] w_first[$];
   bit w_in_burst;
   logic [15:0] cmpl_count;  // entries checked
   logic [15:0] cmpl_issued;  // entry writes issued
+  logic [15:0] cmpl_answered;  // their write responses after the quiet interval
+  bit room_seen[4];  // by entry index mod 4
   bit cmpl_seen;  // an entry was checked at the last edge
   logic [7:0] cmpl_code;  // its code and sub-code
   logic [7:0] cmpl_subcode;
@@ -512,7 +523,7 @@ module hh_top_chk (
   endtask
 
   always @(posedge clk or negedge rst_n) begin
-    logic [15:0] used;
+    logic [15:0] index;
     if (!rst_n) begin
       aw_is_cmpl.delete();
       aw_cmpl_addr.delete();
@@ -520,20 +531,32 @@ module hh_top_chk (
       w_in_burst = 1'b0;
       cmpl_count = '0;
       cmpl_issued = '0;
+      cmpl_answered = '0;
+      room_seen = '{default: 1'b0};
       cmpl_seen = 1'b0;
       cmpl_code = '0;
       cmpl_subcode = '0;
     end else begin
       cmpl_seen = 1'b0;
+      if (axm_bvalid && axm_bready && axm_bid == M_ID_CMD && live && !quiet) cmpl_answered++;
+      for (int k = 0; k < 4; k++) begin
+        index = cmpl_issued + 16'(k);
+        if (16'(index - cmpl_answered) < 16'd4) begin
+          foreach (cons_seen[i]) begin
+            if (17'(16'(index - cons_seen[i])) < (17'd1 << cring_log2))
+              room_seen[index[1:0]] = 1'b1;
+          end
+        end
+      end
       if (axm_awvalid && axm_awready) begin
         aw_is_cmpl.push_back(in_cring(axm_awaddr));
         aw_cmpl_addr.push_back(axm_awaddr);
         if (in_cring(axm_awaddr)) begin
-          used = cmpl_issued - cring_cons_q;
-          cmpl_issued++;
           a_cmpl_room :
-          assert (used < (17'd1 << cring_log2))
-          else $error("completion written into a full ring, %0d entries unread", used);
+          assert (room_seen[cmpl_issued[1:0]])
+          else $error("completion %0d written into a full ring", cmpl_issued);
+          room_seen[cmpl_issued[1:0]] = 1'b0;
+          cmpl_issued++;
           a_cmpl_single :
           assert (axm_awlen == 8'd0)
           else $error("completion write of %0d beats", axm_awlen + 1);

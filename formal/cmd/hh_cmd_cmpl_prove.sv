@@ -4,7 +4,8 @@ module hh_cmd_cmpl_prove (
     input        rst_n,
     input [47:0] base_in,
     input [ 3:0] size_in,
-    input        consume_in,
+    input        cons_write_in,
+    input [15:0] cons_in,
     input        alloc_in,
     input [ 3:0] done_in,
     input [ 3:0] nonfinite_in,
@@ -92,7 +93,10 @@ module hh_cmd_cmpl_prove (
   reg [15:0] aw_count_q;  // completion addresses on the bus
   reg [15:0] w_count_q;  // completion entries on the bus
   reg [15:0] b_count_q;  // write responses
+  reg [15:0] cons_last_q;  // CRING_CONS one cycle earlier
+  reg aw_held_q;  // an AW left untaken in the previous cycle
   wire aw_take = cmd_m_awvalid && awready;
+  wire aw_issue = cmd_m_awvalid && !aw_held_q;  // first cycle of an entry's AW
   wire w_take = cmd_m_wvalid && wready;
   wire [15:0] slot_mask = ~(16'hFFFF << size_q);
   wire [15:0] entries = 16'd1 << size_q;
@@ -118,6 +122,8 @@ module hh_cmd_cmpl_prove (
       aw_count_q   <= 16'd0;
       w_count_q    <= 16'd0;
       b_count_q    <= 16'd0;
+      cons_last_q  <= 16'd0;
+      aw_held_q    <= 1'b0;
       for (t = 0; t < NUM_TAGS; t = t + 1) index_q[t] <= 16'd0;
     end else begin
       for (t = 0; t < NUM_TAGS; t = t + 1) begin
@@ -135,7 +141,9 @@ module hh_cmd_cmpl_prove (
         alloc_q          <= alloc_q + 2'd1;
         next_index_q     <= next_index_q + 16'd1;
       end
-      if (consume_in && cons_q != cmpl_prod) cons_q <= cons_q + 16'd1;
+      if (cons_write_in) cons_q <= cons_in;
+      cons_last_q <= cons_q;
+      aw_held_q   <= cmd_m_awvalid && !awready;
       if (aw_take) aw_count_q <= aw_count_q + 16'd1;
       if (w_take) w_count_q <= w_count_q + 16'd1;
       if (bvalid) b_count_q <= b_count_q + 16'd1;
@@ -163,12 +171,12 @@ module hh_cmd_cmpl_prove (
         assert (index_q[w_tag] == w_count_q);
         assert (cmd_m_wlast);
       end
-      // into its own slot, which software has released
+      // into its own slot, which was free when the entry was issued
       if (aw_take) begin
         assert (cmd_m_awaddr == base_q + ({32'd0, aw_count_q & slot_mask} << SLOT_SHIFT));
-        assert (aw_count_q - cons_q < entries);
         assert (cmd_m_awlen == 8'd0);
       end
+      if (aw_issue) assert (aw_count_q - cons_last_q < entries);
       // the producer index counts answered entries
       assert (cmpl_prod == b_count_q);
       assert (cmpl_retire == bvalid);
@@ -184,8 +192,6 @@ module hh_cmd_cmpl_prove (
       assert (alloc_q == next_index_q[1:0]);
       assert (allocated <= NUM_TAGS);
       assert (issued <= allocated);
-      assert (dut.issue_idx_q - cons_q <= entries);
-      assert (b_count_q - cons_q <= dut.issue_idx_q - cons_q);
       if (cmd_m_wvalid) assert (cmd_m_wdata[DINDEX_LSB+:16] == w_count_q);
       if (cmd_m_awvalid)
         assert (cmd_m_awaddr == base_q + ({32'd0, aw_count_q & slot_mask} << SLOT_SHIFT));
