@@ -107,6 +107,7 @@ module tb_hbm_wr #(
         write.id   = int'(awid);
         write.len  = int'(awlen);
         writes.push_back(write);
+        if (in_cring(write.addr)) cmpl_aws++;
       end
 
       // W HANDSHAKE

@@ -926,6 +926,16 @@ module tb_host (
         void'($sscanf(line, "%s %d", word, count));
         wait_completions(count);
       end
+      "wait_cmpl_aw": begin
+        void'($sscanf(line, "%s %d", word, count));
+        while (cmpl_aws < count) @(negedge clk);
+      end
+      "expect_cmpl_aw": begin
+        void'($sscanf(line, "%s %d", word, count));
+        if (cmpl_aws != count) begin
+          fail($sformatf("%0d completion AWs taken, %0d expected", cmpl_aws, count));
+        end
+      end
       "wait_irq": begin
         while (irq !== 1'b1) @(negedge clk);
       end

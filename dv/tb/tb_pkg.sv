@@ -179,9 +179,11 @@ package tb_pkg;
   longint unsigned id_switches[NUM_PORTS] = '{default: 0};
   bit rd_stalled[NUM_PORTS] = '{default: 0};  // RVALID high and RREADY low at the last edge
 
-  // Completion ring as the host programmed it, for the completion time stamp.
+  // Completion ring as the host programmed it, for the completion time stamp and the
+  // count of entry writes.
   longint unsigned cring_base = 0;
   int unsigned cring_log2 = 0;
+  longint unsigned cmpl_aws = 0;  // AWs into the ring taken since the start, over resets
 
   function automatic bit in_cring(longint unsigned addr);
     longint unsigned span;

@@ -951,6 +951,113 @@ def case_watchdog_charge():
     return case
 
 
+def case_ring_cons_early():
+    # CRING_CONS is written to the entry's index + 1 after the entry's AW and long
+    # before its write response, which takes over 2,000 cycles. The entry completes
+    # normally. In the later rounds one entry is left unread, so the ring reads full
+    # for the second job until the CONS write releases its slot.
+    case = Case("ring_cons_early")
+    case.settings += ["seed 16", "lat 100 200 2000 2200", "timeout 400000"]
+    case.setup(dring_log2=3, cring_log2=1)
+    total = 7
+    for index in range(total):
+        case.slot(index, desc(tag=0xB00 + index, out=OUT_ADDR + OUT_SPAN * index))
+        case.zero_output(index)
+        case.expect_cmpl.append(completion(0xB00 + index, index))
+
+    # one job at a time
+    for index in range(3):
+        case.line("submit 1")
+        case.line(f"wait_cmpl_aw {index + 1}")
+        case.reg(CRING_CONS, index + 1)
+        case.expect_reg(CRING_PROD, index)
+        case.line(f"wait_cmpl {index + 1}")
+        case.expect_reg(CRING_PROD, index + 1)
+        case.expect_reg(JOBS_DONE, index + 1)
+
+    # two jobs, the second held by the unread entry
+    for index in (3, 5):
+        case.reg(CRING_CONS, index - 1)
+        case.line("submit 2")
+        case.line(f"wait_cmpl_aw {index + 1}")
+        case.line("wait 1200")
+        case.line(f"expect_cmpl_aw {index + 1}")
+        case.reg(CRING_CONS, index + 1)
+        case.expect_reg(CRING_PROD, index)
+        case.line(f"wait_cmpl {index + 2}")
+        case.expect_reg(CRING_PROD, index + 2)
+        case.expect_reg(JOBS_DONE, index + 2)
+
+    case.expect_reg(DRING_TAIL, total)
+    case.expect_reg(JOBS_FAILED, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
+
+def case_ring_cons_rewind():
+    # CRING_CONS is rewound to the entry's index - 2 while the entry is in flight, so
+    # the ring reads full. Writes take 3,000 cycles to be answered. The entry completes,
+    # and no later entry is written until CONS is written back. Two jobs submitted once
+    # the entry is answered run their output writes past WDOG_LIMIT as the oldest jobs
+    # in flight, and must not be charged while the ring reads full.
+    case = Case("ring_cons_rewind")
+    case.settings += ["seed 17", "lat 1 4 3000 3000", "timeout 300000"]
+    case.setup(dring_log2=2, cring_log2=1)
+    case.slot(0, desc(tag=0xC00))
+    case.zero_output(0)
+    subcode, fields = MALFORMED[0]
+    case.slot(1, desc(tag=0xC01, **fields))
+    for index in (2, 3):
+        case.slot(index, desc(tag=0xC00 + index, out=OUT_ADDR + OUT_SPAN * index))
+        case.zero_output(index)
+    case.expect_cmpl += [
+        completion(0xC00, 0),
+        completion(0xC01, 1, ERR_DESC_MALFORMED, subcode),
+        completion(0xC02, 2),
+        completion(0xC03, 3),
+    ]
+
+    # rewound across index 0 for 200 cycles
+    case.line("submit 1")
+    case.line("wait_cmpl_aw 1")
+    case.reg(CRING_CONS, 0xFFFE)
+    case.expect_reg(CRING_PROD, 0)
+    case.line("wait 200")
+    case.reg(CRING_CONS, 1)
+    case.expect_reg(CRING_PROD, 0)
+    case.line("wait_cmpl 1")
+    case.expect_reg(CRING_PROD, 1)
+    case.expect_reg(JOBS_DONE, 1)
+
+    # rewound while a rejected job's entry is in flight, then two more jobs
+    case.reg(CTRL, 0)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    case.reg(WDOG_LIMIT, 2000)
+    case.reg(CTRL, 1)
+    case.line("submit 1")
+    case.line("wait_cmpl_aw 2")
+    case.reg(CRING_CONS, 0xFFFF)
+    case.expect_reg(CRING_PROD, 1)
+    case.line("wait 4000")
+    case.expect_reg(CRING_PROD, 2)
+    case.expect_reg(JOBS_DONE, 2)
+    case.line("submit 2")
+    case.line("wait 10000")
+    case.line("expect_cmpl_aw 2")
+    case.expect_reg(CRING_PROD, 2)
+    case.expect_reg(JOBS_DONE, 2)
+    case.expect_reg(OUTST_M, 0)
+    case.expect_reg(STATUS, 2 << 8, 0x70F)
+
+    # reading entry 1 writes CONS back to 2
+    case.line("wait_cmpl 2")
+    case.line("wait_cmpl 4")
+    case.expect_reg(CRING_PROD, 4)
+    case.expect_reg(JOBS_DONE, 4)
+    case.expect_reg(JOBS_FAILED, 1)
+    case.expect_reg(STATUS, STATUS_IDLE, 0x70F)
+    return case
+
 def case_reg_overlap():
     # The register checks of reg_access, run with reads that meet their writes in the
     # same and in the following cycles (the test list sets the testbench options).
@@ -999,7 +1106,8 @@ def main():
                   case_ring_index_wrap,
                   case_cmpl_order, case_irq, case_quiesce, case_reset_mid, case_ring_errors,
                   case_ring_stop, case_drain, case_ring_config, case_watchdog_charge,
-                  case_reg_overlap, case_reset_access):
+                  case_ring_cons_early, case_ring_cons_rewind, case_reg_overlap,
+                  case_reset_access):
         build().write()
 
 
