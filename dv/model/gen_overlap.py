@@ -37,6 +37,8 @@ class OverlapCase(CaseBuilder):
         self.kept = []  # (address, bytes) that jobs read
         self.races = []  # (reader, writer or None, last pass that writes first, beats)
         self.groups = []  # (job number, writes of each outcome)
+        self.splits = {}  # race number to the read burst that the memory splits
+        self.choices = []  # alternative of each mix, per race
 
     # PLACEMENT
 
@@ -82,9 +84,13 @@ class OverlapCase(CaseBuilder):
         """Positive V, so that outputs read back as scales are positive and finite."""
         return np.abs(self.random_elements((heads, length, head_dim), dtype))
 
-    def race(self, reader, beats, writer=None, after_pass=0):
+    def race(self, reader, beats, writer=None, after_pass=0, split=0):
         """reader may read each of beats before or after writer's write of it, or without
-        writer before or after the write of pass after_pass of its own."""
+        writer before or after the write of pass after_pass of its own. With split N the
+        memory sends the first beat of the Nth read burst over beats before the write and
+        the others after it."""
+        if split:
+            self.splits[len(self.races)] = split
         self.races.append((reader, writer, after_pass, [beat - beat % BEAT for beat in beats]))
 
     # MODEL
@@ -100,6 +106,7 @@ class OverlapCase(CaseBuilder):
             images.append(image.copy())
             for addr, data in result.writes:
                 image.write(addr, data)
+        self.choices = []
         self.groups = [self.outcomes(images, *race) for race in self.races]
         return self.results
 
@@ -121,6 +128,7 @@ class OverlapCase(CaseBuilder):
             if np.array_equal(seen.read(beat, BEAT), other.read(beat, BEAT)):
                 raise ValueError(f"beat {beat:X} holds one value either way")
         found = []
+        choice = {}
         for mix in itertools.product((False, True), repeat=len(beats)):
             image = seen.copy()
             for flip, beat in zip(mix, beats):
@@ -133,9 +141,28 @@ class OverlapCase(CaseBuilder):
             key = [(addr, bytes(np.asarray(data).view(np.uint8))) for addr, data in writes]
             if key not in [known for known, _ in found]:
                 found.append((key, writes))
+            choice[mix] = [known for known, _ in found].index(key)
         if len(found) < 2:
             raise ValueError(f"job {number} writes the same whatever it reads")
+        self.choices.append(choice)
         return number, [writes for _, writes in found]
+
+    # SPLIT READS
+
+    def script(self, timeout):
+        lines = super().script(timeout)
+        settings = []
+        for race, nth in sorted(self.splits.items()):
+            beats = self.races[race][3]
+            if len(beats) < 2 or beats != list(range(beats[0], beats[-1] + BEAT, BEAT)):
+                raise ValueError(f"race {race} has no run of beats to split")
+            # A mix flips a beat to the writer's old value, or to the new one of the job's
+            # own earlier pass.
+            old = self.races[race][1] is not None
+            mix = (old,) + (not old,) * (len(beats) - 1)
+            settings += [f"mix {beats[0]:X} {beats[-1] + BEAT - 1:X} {nth}",
+                         f"outcome {race} {self.choices[race][mix]}"]
+        return lines[:2] + settings + lines[2:]
 
     # EXPECTED MEMORY
 
@@ -259,9 +286,10 @@ def scenario_overlap_own(seed):
     return case
 
 
-def scenario_overlap_passes(seed):
+def scenario_overlap_passes(seed, split=False):
     """Two-pass jobs whose second pass reads beats that the first pass writes, in an order
-    the interface leaves free."""
+    the interface leaves free. With split the memory sends the second pass the first beat of
+    the frequency record before the first pass's write and the second beat after it."""
     case = OverlapCase(seed)
 
     # KV head 4's scales on the first output beat of KV head 3
@@ -279,7 +307,7 @@ def scenario_overlap_passes(seed):
     area = case.area(1024)
     case.freqs_at(desc, area, HALF, QUARTER)
     desc.out_addr = area
-    case.race(desc, [area, area + BEAT])
+    case.race(desc, [area, area + BEAT], split=2 if split else 0)
 
     # the bitmaps of nodes 2 and 3 under the first pass's outputs
     seq = case.add_sequence(60, 16, FP8, 64, heads=2)
@@ -325,11 +353,13 @@ def scenario_overlap_later(seed):
     return case
 
 
-def scenario_overlap_earlier(seed):
+def scenario_overlap_earlier(seed, split=False):
     """Jobs without FENCE read scales, frequencies, bitmaps and queries from beats that
     earlier jobs in flight write, in an order the interface leaves free, and a fenced job
     reads the outputs of the first one as its queries. The first reader loads while the
-    writer's pass runs and the later ones about when its writes leave."""
+    writer's pass runs and the later ones about when its writes leave. With split the memory
+    sends the frequency reader its first beat before the first job's write and its second
+    after it."""
     case = OverlapCase(seed)
     seq = case.add_sequence(300, 16, FP8, 64, heads=1,
                             values=case.positive_values(300, FP8, 64, 1))
@@ -345,7 +375,7 @@ def scenario_overlap_earlier(seed):
     seq = case.add_sequence(120, 32, INT8, 64, heads=1)
     desc = case.submit(case.job(seq, group=2))
     case.freqs_at(desc, area, INTERLEAVED, QUARTER)
-    case.race(desc, [area, area + BEAT], outputs)
+    case.race(desc, [area, area + BEAT], outputs, split=1 if split else 0)
 
     seq = case.add_sequence(40, 16, BF16, 64, heads=1)
     desc = case.submit(case.job(seq, opcode=PREFILL, group=4, tokens=2, qpos=40 - 6 + 2,
@@ -372,9 +402,19 @@ def scenario_overlap_earlier(seed):
     return case
 
 
+def scenario_overlap_passes_mix(seed):
+    return scenario_overlap_passes(seed, split=True)
+
+
+def scenario_overlap_earlier_mix(seed):
+    return scenario_overlap_earlier(seed, split=True)
+
+
 SCENARIOS = {
     "overlap_own": (scenario_overlap_own, 91),
     "overlap_passes": (scenario_overlap_passes, 92),
     "overlap_later": (scenario_overlap_later, 93),
     "overlap_earlier": (scenario_overlap_earlier, 94),
+    "overlap_passes_mix": (scenario_overlap_passes_mix, 99),
+    "overlap_earlier_mix": (scenario_overlap_earlier_mix, 100),
 }

@@ -40,6 +40,7 @@ module tb_hbm_rd #(
     longint unsigned serial;
     int unsigned epoch;
     bit held;  // touches the held range
+    int mix;  // mix range whose Nth burst it is, or -1
   } burst_t;
 
   burst_t pending[$];
@@ -159,6 +160,7 @@ module tb_hbm_rd #(
         if (burst.held) burst.due = cycle + hold_cycles;
         burst.serial = next_serial++;
         burst.epoch  = reset_epoch;
+        burst.mix    = count_mix_burst(burst.addr, longint'(burst.len + 1) * BEAT_BYTES);
         pending.push_back(burst);
         count_read_burst(PORT, burst.serial, burst.addr, longint'(burst.len + 1) * BEAT_BYTES);
         check_late_read(PORT, burst.addr, burst.len + 1, BEAT_BYTES, ar_since);
@@ -211,7 +213,11 @@ module tb_hbm_rd #(
         candidates.delete();
         ids_seen = '0;
         for (int i = 0; i < pending.size(); i++) begin
-          if (!ids_seen[pending[i].id] && pending[i].due <= cycle && (reorder || i == 0)) begin
+          beat_addr = pending[i].addr + longint'(pending[i].beat) * BEAT_BYTES;
+          if (!ids_seen[pending[i].id] && pending[i].due <= cycle && (reorder || i == 0) &&
+              !mix_holds_beat(
+                  pending[i].mix, beat_addr, BEAT_BYTES
+              )) begin
             candidates.push_back(i);
           end
           ids_seen[pending[i].id] = 1'b1;
@@ -254,6 +260,7 @@ module tb_hbm_rd #(
           end
           resp = lookup_resp(beat_addr, BEAT_BYTES, 1'b0, PORT, burst.serial);
           if (resp != 2'b00) data = '0;
+          mix_note_beat(burst.mix, beat_addr, BEAT_BYTES, burst.beat == burst.len);
           rvalid <= 1'b1;
           rid <= ID_W'(burst.id);
           rdata <= data;

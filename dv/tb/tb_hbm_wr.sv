@@ -43,6 +43,11 @@ module tb_hbm_wr #(
     logic [1:0] resp;
     bit completion;
     int unsigned epoch;
+    longint unsigned serial;
+    longint unsigned bytes;
+    int unsigned latency;  // write-response latency, counted once its beats are applied
+    longint unsigned since;  // cycle its last W beat was taken
+    bit held;  // its beats wait for a mix range's read
   } response_t;
 
   write_t writes[$];  // accepted AWs without their data
@@ -51,6 +56,11 @@ module tb_hbm_wr #(
   bit w_last[$];
   int unsigned w_bursts = 0;  // W bursts complete up to WLAST in the queue
   response_t responses[$];
+  longint unsigned next_serial = 0;
+  longint unsigned held_serial[$];  // beats of held bursts, by response serial
+  longint unsigned held_addr[$];
+  logic [DATA_W-1:0] held_data[$];
+  logic [DATA_W/8-1:0] held_strb[$];
   int current = -1;  // response on the bus
   bit started = 1'b0;
   int unsigned live_edges = 0;  // rising edges with the engine's reset released
@@ -72,6 +82,7 @@ module tb_hbm_wr #(
     int unsigned beats;
     bit last;
     logic [MEM_BEAT_W-1:0] entry;
+    longint unsigned beat_addr;
 
     if (!started) begin
       if (settings_done) begin
@@ -125,16 +136,29 @@ module tb_hbm_wr #(
         write = writes.pop_front();
         response.id = write.id;
         response.addr = write.addr;
-        response.due = cycle + draw_range(STREAM, write_lat_min, write_lat_max);
+        response.latency = draw_range(STREAM, write_lat_min, write_lat_max);
+        response.due = cycle + response.latency;
         response.resp = lookup_resp(write.addr, longint'(write.len + 1) * BEAT_BYTES, 1'b1);
         response.completion = in_cring(write.addr);
         response.epoch = reset_epoch;
+        response.serial = next_serial++;
+        response.bytes = longint'(write.len + 1) * BEAT_BYTES;
+        response.since = cycle;
+        response.held = response.resp == 2'b00 &&
+            mix_holds_write(write.addr, response.bytes, cycle);
+        if (response.held) response.due = '1;
         if (response.completion) job_done(w_data[0][CMPL_DINDEX_LSB+:16]);
         forever begin
           last = w_last.pop_front();
-          if (response.resp == 2'b00) begin
-            mem_write(write.addr + longint'(beats) * BEAT_BYTES, w_data.pop_front(),
-                      w_strb.pop_front());
+          beat_addr = write.addr + longint'(beats) * BEAT_BYTES;
+          if (response.held) begin
+            held_serial.push_back(response.serial);
+            held_addr.push_back(beat_addr);
+            held_data.push_back(w_data.pop_front());
+            held_strb.push_back(w_strb.pop_front());
+          end else if (response.resp == 2'b00) begin
+            mem_write(beat_addr, w_data.pop_front(), w_strb.pop_front());
+            mix_note_write(beat_addr, BEAT_BYTES);
           end else begin
             void'(w_data.pop_front());
             void'(w_strb.pop_front());
@@ -147,6 +171,31 @@ module tb_hbm_wr #(
           $error("hbm: write burst at %h has %0d beats, AWLEN %0d", write.addr, beats, write.len);
         end
         responses.push_back(response);
+      end
+
+      // HELD BURSTS
+      // A burst held for a mix range is applied whole once the range lets it go, and its
+      // response latency counts from then.
+      foreach (responses[i]) begin
+        if (!responses[i].held || mix_holds_write(
+                responses[i].addr, responses[i].bytes, responses[i].since
+            )) begin
+          continue;
+        end
+        for (int b = 0; b < held_serial.size(); b++) begin
+          if (held_serial[b] != responses[i].serial) continue;
+          mem_write(held_addr[b], held_data[b], held_strb[b]);
+          mix_note_write(held_addr[b], BEAT_BYTES);
+          held_serial.delete(b);
+          held_addr.delete(b);
+          held_data.delete(b);
+          held_strb.delete(b);
+          b--;
+        end
+        $display("hbm: write burst at %h applied in cycle %0d, %0d cycles after its last W beat",
+                 responses[i].addr, cycle, cycle - responses[i].since);
+        responses[i].held = 1'b0;
+        responses[i].due  = cycle + responses[i].latency;
       end
 
       // ENGINE RESET

@@ -73,6 +73,7 @@ module tb_host (
   int unsigned key_bytes;  // of the submitted jobs that read keys
   bit mixed_keys;  // those jobs differ in key size
   bit verbose;
+  int unsigned pinned_outcomes[int unsigned];  // memory group to the alternative it must match
   bit overlap_reads;
   bit overlap_lag;  // the read of an overlapped write starts 0 to 3 cycles after it
   int unsigned overlap_same;  // overlapped reads taken in the cycle of their write
@@ -127,6 +128,7 @@ module tb_host (
     $display("RESULT abort_jobs=%0d", abort_jobs);
     $display("RESULT abort_read_lag=%0d", abort_read_lag);
     if (hold_cycles != 0) $display("RESULT held_stale=%0d", held_stale);
+    if (mix_lo.size() > 0) $display("RESULT mixed_reads=%0d", mixed_reads);
     if (overlap_reads) begin
       $display("RESULT overlap_same_cycle=%0d", overlap_same);
       $display("RESULT overlap_next_cycle=%0d", overlap_next);
@@ -511,6 +513,7 @@ module tb_host (
     logic [31:0] mask;
     int unsigned number;
     int unsigned latency[4];
+    int unsigned alternative;
     int fields;
 
     if (!$value$plusargs("case=%s", case_dir)) fail("no +case=DIR given");
@@ -560,6 +563,18 @@ module tb_host (
       end else if (word == "timeout") begin
         void'($sscanf(lines[i], "%s %d", word, number));
         timeout_cycles = number;
+      end else if (word == "mix") begin
+        if ($sscanf(
+                lines[i], "%s %h %h %d", word, low, high, number
+            ) != 4 || number == 0 || low > high) begin
+          fail({"bad line: ", lines[i]});
+        end
+        add_mix_range(low, high, number);
+      end else if (word == "outcome") begin
+        if ($sscanf(lines[i], "%s %d %d", word, number, alternative) != 3) begin
+          fail({"bad line: ", lines[i]});
+        end
+        pinned_outcomes[number] = alternative;
       end else if (word == "err") begin
         string words[$];
         string kind;
@@ -748,6 +763,11 @@ module tb_host (
       end
     end
     if (wrong > 0) fail($sformatf("%s (%0d beats wrong)", first, wrong));
+    foreach (pinned_outcomes[g]) begin
+      if (!choices.exists(g) || pinned_outcomes[g] >= choices[g]) begin
+        fail($sformatf("memory group %0d has no alternative %0d", g, pinned_outcomes[g]));
+      end
+    end
 
     // alternatives
     foreach (choices[g]) begin
@@ -773,6 +793,13 @@ module tb_host (
              "memory group %0d matches none of its %0d alternatives%s", g, choices[g], reasons));
       end
       $display("RESULT outcome_%0d=%0d", g, matched);
+      if (pinned_outcomes.exists(g) && misses.exists(g << 16 | pinned_outcomes[g])) begin
+        fail($sformatf(
+             "memory group %0d does not match alternative %0d, the mix the memory sent",
+             g,
+             pinned_outcomes[g]
+             ));
+      end
     end
   endtask
 
@@ -810,6 +837,10 @@ module tb_host (
     end
     if ($value$plusargs("expect_abort_jobs=%d", number) && abort_jobs != number) begin
       fail($sformatf("%0d jobs charged with a read error, %0d expected", abort_jobs, number));
+    end
+    if (unmixed_ranges() != 0) begin
+      fail($sformatf(
+           "%0d mix ranges whose read burst sent no mix of old and new beats", unmixed_ranges()));
     end
     if (unmet_error_ranges() != 0) begin
       fail($sformatf(

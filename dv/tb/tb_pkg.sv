@@ -115,6 +115,118 @@ package tb_pkg;
     return 2'b00;
   endfunction
 
+  // MIXED READS
+  // The Nth read burst that touches a mix range, counted over the ports from the start,
+  // sends its first beat in the range before a write of the range and its later beats
+  // there after one. Writes that touch the range are neither applied nor answered until
+  // that first beat has been sent, and each later beat waits until a write of it has been
+  // applied, both for at most MIX_WAIT cycles. A beat is new when a write of it was
+  // applied after the burst's AR, and old otherwise.
+  localparam int MIX_WAIT = 4000;
+  localparam int MIX_BEFORE_AR = 0;
+  localparam int MIX_BEFORE_BEAT = 1;
+  localparam int MIX_SPLIT = 2;
+  localparam int MIX_DONE = 3;
+  longint unsigned mix_lo[$];
+  longint unsigned mix_hi[$];
+  int unsigned mix_nth[$];
+  int unsigned mix_bursts[$];  // read bursts so far that touch the range
+  int unsigned mix_stage[$];
+  longint unsigned mix_split_cycle[$];  // cycle the first beat in the range was sent
+  int unsigned mix_old[$];  // beats of the Nth burst in the range, old and new
+  int unsigned mix_new[$];
+  bit mix_written[longint unsigned];  // 32-byte beats of a range written after the AR
+  longint unsigned mixed_reads = 0;  // bursts that sent both old and new beats
+
+  function automatic void add_mix_range(longint unsigned low, longint unsigned high,
+                                        int unsigned nth);
+    mix_lo.push_back(low);
+    mix_hi.push_back(high);
+    mix_nth.push_back(nth);
+    mix_bursts.push_back(0);
+    mix_stage.push_back(MIX_BEFORE_AR);
+    mix_split_cycle.push_back(0);
+    mix_old.push_back(0);
+    mix_new.push_back(0);
+  endfunction
+
+  function automatic bit mix_touches(int range, longint unsigned addr, longint unsigned bytes);
+    return addr <= mix_hi[range] && addr + bytes - 1 >= mix_lo[range];
+  endfunction
+
+  // Counts a read burst at its AR handshake. Returns the range whose Nth burst it is, or -1.
+  function automatic int count_mix_burst(longint unsigned addr, longint unsigned bytes);
+    int found = -1;
+    foreach (mix_lo[i]) begin
+      if (!mix_touches(i, addr, bytes)) continue;
+      mix_bursts[i]++;
+      if (mix_bursts[i] == mix_nth[i] && found < 0) begin
+        found = i;
+        mix_stage[i] = MIX_BEFORE_BEAT;
+      end
+    end
+    return found;
+  endfunction
+
+  // A write that touches a range waits while the range's Nth burst has sent no beat there.
+  function automatic bit mix_holds_write(longint unsigned addr, longint unsigned bytes,
+                                         longint unsigned since);
+    if (cycle >= since + MIX_WAIT) return 1'b0;
+    foreach (mix_lo[i]) begin
+      if (mix_stage[i] <= MIX_BEFORE_BEAT && mix_touches(i, addr, bytes)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void mix_note_write(longint unsigned addr, longint unsigned bytes);
+    foreach (mix_lo[i]) begin
+      if (!(mix_stage[i] inside {MIX_BEFORE_BEAT, MIX_SPLIT})) continue;
+      for (longint unsigned beat = addr; beat < addr + bytes; beat += MEM_BEAT_BYTES) begin
+        if (mix_touches(i, beat, MEM_BEAT_BYTES)) mix_written[beat>>5] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic bit mix_beat_new(longint unsigned addr, longint unsigned bytes);
+    for (longint unsigned beat = addr; beat < addr + bytes; beat += MEM_BEAT_BYTES) begin
+      if (mix_written.exists(beat >> 5)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // True while the next beat of the range's Nth burst waits for a write of it.
+  function automatic bit mix_holds_beat(int range, longint unsigned addr, longint unsigned bytes);
+    if (range < 0 || mix_stage[range] != MIX_SPLIT || mix_new[range] != 0) return 1'b0;
+    if (!mix_touches(range, addr, bytes) || cycle >= mix_split_cycle[range] + MIX_WAIT) return 1'b0;
+    return !mix_beat_new(addr, bytes);
+  endfunction
+
+  // One beat of the range's Nth burst put on the bus, its data sampled. last is set on the
+  // burst's last beat.
+  function automatic void mix_note_beat(int range, longint unsigned addr, longint unsigned bytes,
+                                        bit last);
+    if (range < 0 || !mix_touches(range, addr, bytes)) return;
+    if (mix_stage[range] == MIX_BEFORE_BEAT) begin
+      mix_stage[range] = MIX_SPLIT;
+      mix_split_cycle[range] = cycle;
+    end
+    if (mix_beat_new(addr, bytes)) mix_new[range]++;
+    else mix_old[range]++;
+    if (!last && addr + bytes <= mix_hi[range]) return;
+    mix_stage[range] = MIX_DONE;
+    if (mix_old[range] > 0 && mix_new[range] > 0) mixed_reads++;
+    $display("hbm: read burst %0d over %h to %h: %0d old and %0d new beats, cycles %0d to %0d",
+             mix_nth[range], mix_lo[range], mix_hi[range], mix_old[range], mix_new[range],
+             mix_split_cycle[range], cycle);
+  endfunction
+
+  // Ranges whose Nth burst sent no mix of old and new beats.
+  function automatic int unsigned unmixed_ranges();
+    int unsigned count = 0;
+    foreach (mix_lo[i]) if (mix_old[i] == 0 || mix_new[i] == 0 || mix_stage[i] != MIX_DONE) count++;
+    return count;
+  endfunction
+
   // RANDOM STREAMS
   // Every channel owns one xorshift stream, so draws do not depend on process order.
   localparam int NUM_STREAMS = 16;
