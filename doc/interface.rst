@@ -124,7 +124,7 @@ offset name               access reset        description
 0x064  KPOOL_BASE_HI      RW     0            K pool base [47:32], idle only
 0x068  VPOOL_BASE_LO      RW     0            V pool base [31:0], idle only
 0x06C  VPOOL_BASE_HI      RW     0            V pool base [47:32], idle only
-0x070  POOL_PAGES         RW     0            pages in each pool, idle only
+0x070  POOL_PAGES         RW     0            pages in each pool [31:0], idle only
 0x074  PAGE_STRIDE        RW     0            bytes from page to page, idle only
 0x078  KSCALE_BASE_LO     RW     0            K per-token scale array [31:0], idle only
 0x07C  KSCALE_BASE_HI     RW     0            K per-token scale array [47:32], idle only
@@ -132,8 +132,8 @@ offset name               access reset        description
 0x084  VSCALE_BASE_HI     RW     0            V per-token scale array [47:32], idle only
 0x088  SCALE_STRIDE       RW     0            bytes from page to page in the scale
                                               arrays, idle only
-0x090  WDOG_LIMIT         RW     0            watchdog limit in cycles, 0 is off,
-                                              idle only
+0x090  WDOG_LIMIT         RW     0            watchdog limit in cycles [31:0], 0 is
+                                              off, idle only
 0x098  MASK_BASE_LO       RW     0            tree-mask table base [31:0], idle only
 0x09C  MASK_BASE_HI       RW     0            tree-mask table base [47:32], idle only
 0x0A0  OUTST_K            RO     0            K bursts outstanding
@@ -165,6 +165,13 @@ frequency table and the logit table 4 KB), PAGE_STRIDE is a multiple of 4 KB
 and SCALE_STRIDE a multiple of 256. The engine holds these rules itself by
 reading the low bits as zero.
 
+OUTST_K and OUTST_V count the bursts of their port from the AR handshake to the
+handshake of the burst's last R beat. OUTST_M counts the M reads in the same way,
+and the M writes from the AW handshake to the B handshake. A read of one of
+these registers returns the count after every handshake up to the cycle before
+the read's own AR handshake on the register port, and none of that cycle or
+later ones.
+
 STATUS:
 
 ===== ========== ============================================================
@@ -190,9 +197,12 @@ bit   name       set when
 3     IDLE       QUIESCED becomes set
 ===== ========== ============================================================
 
-``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
-cause that is set in the same cycle as a write-one-to-clear of its bit stays
-set.
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. CMPL,
+JOB_ERR and CWERR are set two cycles after the B handshake of the completion
+write that raises them, and ``irq`` rises in the same cycle. A write of one
+clears its bit in the cycle in which the write's BVALID rises, and ``irq``
+falls with it. A cause whose B handshake is no earlier than two cycles before
+that cycle stays set.
 
 Rings
 -----
@@ -206,8 +216,12 @@ DRING_BASE + 64 k. Completion slot k is at CRING_BASE + 32 k.
   clear, in index order, and advances DRING_TAIL as it takes each one. It may
   read a descriptor at any time after HEAD passes it, so software must write
   a descriptor before the HEAD write that covers it. A HEAD write while the
-  engine reads is safe. The engine reads at most 2^n descriptors past TAIL,
-  whatever HEAD holds.
+  engine reads is safe. The engine reads every index up to HEAD, so software
+  keeps HEAD - TAIL (mod 2^16) at or below 2^n and writes the slot of index i
+  only once TAIL has passed i - 2^n. With more descriptors than that the
+  engine still reads each index in order from its slot, takes whatever the
+  slot holds at that time, which may be an old or a newer descriptor, and
+  writes a completion entry for every index.
 - The engine writes completion entries in descriptor order and advances
   CRING_PROD after the entry's write response. It issues the entry of index i
   only while i - CRING_CONS (mod 2^16) is less than 2^n, otherwise it waits.
@@ -248,7 +262,8 @@ ring size changed while idle  DRING_HEAD, DRING_TAIL, CRING_PROD and CRING_CONS
 Descriptor
 ----------
 
-A descriptor is 64 bytes, little-endian, read as two 32-byte beats.
+A descriptor is 64 bytes, little-endian, read as one burst of two 32-byte
+beats.
 
 ====== ======= ============ ==================================================
 word   bits    field        meaning
@@ -298,9 +313,11 @@ The fields a job type uses:
 =========== ====================================================================
 job type    fields used
 =========== ====================================================================
-decode      all but QPOS, TREE_INDEX and the partition fields, T = 1
-prefill     all but the partition fields
-partition   all but QPOS and TREE_INDEX, T = 1, or all fields for a tree job
+decode      all but QPOS, TREE_INDEX and the partition fields, T = 1. QPOS
+            and the partition fields must be 0 (checks 10 and 11).
+prefill     all but the partition fields, which must be 0 (check 11)
+partition   all but QPOS and TREE_INDEX, T = 1, or all fields for a tree job.
+            QPOS of a job that is not a tree job must be 0 (check 10).
 merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
             OUT_ADDR, AUX_ADDR, FENCE, USER_TAG, TREE_SIZE, ROPE_MODE,
             SOFTCAP, ALIBI. DTYPE, BLOCK_FMT, SCALE_MODE, PAGE_SIZE, LENGTH,
@@ -309,8 +326,10 @@ merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
             checked.
 =========== ====================================================================
 
-A tree job is a prefill or partition job with TREE_SIZE not 0. TREE_INDEX is
-used only by a tree job and is otherwise ignored and not checked.
+Only the fields named below or in the table as ignored and not checked may
+hold any value. A tree job is a prefill or partition job with TREE_SIZE not
+0. TREE_INDEX is used only by a tree job and is otherwise ignored and not
+checked.
 
 A RoPE job is a decode, prefill or partition job with ROPE_MODE 1 or 2, tree
 jobs included. ROPE_DIM and ROPE_INDEX are used only by a RoPE job and are
@@ -394,10 +413,10 @@ sub  name                the descriptor is rejected when
 
 Element bytes are 2 for BF16, 1 for FP8 and INT8, and 1 / 2 for FP4. B is the
 number of block-scale bytes of a token, d / 32 with MX and d / 16 with NV (see
-Block scales). Checks 14 and 15 do not apply to merge jobs. A check on an
-ignored field is skipped. Check 15 holds for every FP4 job, so an FP4 job with
-SCALE_STRIDE 0 is rejected, and no two pages or KV heads share block-scale
-bytes.
+Block scales). Checks 14 and 15 do not apply to merge jobs. A check on a
+field that is ignored and not checked is skipped. Check 15 holds for every FP4
+job, so an FP4 job with SCALE_STRIDE 0 is rejected, and no two pages or KV
+heads share block-scale bytes.
 
 Checks 24 and 26 apply only to RoPE jobs. A merge job with ROPE_MODE 1 or 2
 therefore fails check 25 whatever its ROPE_DIM and ROPE_INDEX hold. The sum of
@@ -464,7 +483,8 @@ code name             cause
 ==== ================ ==============================================================
 
 A job keeps the first code it gets. When faults of one job are detected in the
-same cycle, the lowest code is kept.
+same cycle, the lowest code is kept. At the ports, a job whose first faults are
+errors on a K beat and a V beat taken in the same cycle ends with K_READ.
 
 Memory layouts
 --------------
@@ -508,6 +528,9 @@ Block scales
 Per-head scales
   With SCALE_MODE 1 the table at AUX_ADDR holds one pair per absolute KV head
   h: the K scale (FP32) at AUX_ADDR + 8 h and the V scale at AUX_ADDR + 8 h + 4.
+  Every pass with at least one key reads the 32-byte beat that holds the pair
+  of its own KV head, once, as a burst of one beat on ID 2. It does not read
+  the whole table.
 
 Queries and outputs
   BF16, d elements per row, in the order [KV head index k][token t][group
@@ -790,11 +813,22 @@ parse check        no read for the job, completion with DESC_MALFORMED
 descriptor read    completion with DESC_READ, USER_TAG 0
 block-table entry  no read is ever issued to the page or to any later page
 out of pool        of the job, completion with BT_OUT_OF_POOL
-read error         no further read for the job, completion with its code
+block-table read   as for an entry out of the pool, at the first entry of the
+error              erroring beat that the job needs, completion with BT_READ
+other read error   no read of the job is presented more than 24 cycles after
+                   the error beat, completion with its code
 write error        no further write for the job, completion with OUT_WRITE
 watchdog           no further read or write for the job, completion with
                    WATCHDOG
 ================== ==========================================================
+
+A read is presented in the cycle in which its ARVALID rises, and the 24
+cycles count from the handshake of the error beat. Cycles in which the port of
+the read holds ARVALID high with ARREADY low are not counted, because a request
+that was queued before the error waits through them. The engine takes
+block-table entries in order, so it acts on a block-table read error only when
+it reaches the entry named in the table above. Until then the job goes on
+reading, as it does ahead of an entry out of the pool.
 
 After a fault the job's outputs are unspecified: some rows may have been
 written and others not. Reads and writes already issued are not cancelled. The
@@ -808,8 +842,10 @@ IRQ_STATUS.CWERR is set, CWERR_COUNT counts it, CRING_PROD still advances, and
 the next job goes on. The ring index and first two words of the first such
 entry are latched in CWERR_INDEX, CWERR_WORD0 and CWERR_WORD1 and held until
 software clears IRQ_STATUS.CWERR, so a second error before that does not hide
-the first. An error in the same cycle as the clear is latched as the first of
-the next round. IRQ_STATUS.CMPL and JOBS_DONE count such an entry as written.
+the first. After the clear the three registers keep that entry until the next
+error replaces it. An error whose B handshake is no earlier than two cycles
+before the clear takes effect is latched as the first of the next round.
+IRQ_STATUS.CMPL and JOBS_DONE count such an entry as written.
 
 Watchdog
 --------
@@ -820,7 +856,10 @@ starts at 0.
 
 - Charging starts in the cycle after the job becomes the oldest job in flight,
   that is when it has been dispatched and every earlier job's completion entry
-  has been written.
+  has been acknowledged. At the ports the first cycle charged is five cycles
+  after the handshake of the descriptor's last R beat or two cycles after the
+  B handshake of the previous completion entry, whichever is later (three for
+  a fenced job, unless its descriptor is rejected).
 - It pauses in every cycle in which the completion ring has no room, that is
   while CRING_PROD - CRING_CONS (mod 2^16) is 2^n or more or CRING_SIZE is 0.
 - It stops once every read and write of the job has been answered and any
@@ -845,7 +884,8 @@ Up to four jobs are in flight between dispatch and completion, and up to six
 more descriptors may be read ahead of them and wait. DRING_TAIL counts every
 descriptor read, so DRING_TAIL - CRING_PROD can reach 10. The reads of jobs in
 flight may overlap. A job with FENCE set, and every merge job, issues its first
-read only after every earlier job's completion entry has been written.
+read only after every earlier job's completion entry has been acknowledged (its
+write response received).
 
 Where two jobs in flight write the same address, the order of those writes is
 not specified. Software that needs an order sets FENCE on the later job.

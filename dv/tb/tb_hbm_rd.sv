@@ -149,6 +149,7 @@ module tb_hbm_rd #(
       // AR HANDSHAKE
       if (!arvalid) ar_since = -1;
       else if (ar_since < 0) ar_since = longint'(cycle);
+      if (arvalid && !arready) note_ar_stall(PORT);
       if (arvalid && arready) begin
         burst.addr = longint'(araddr);
         burst.id   = int'(arid);

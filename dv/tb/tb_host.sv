@@ -847,8 +847,8 @@ module tb_host (
            "%0d counted error ranges read fewer times than their count", unmet_error_ranges()));
     end
     if (late_reads != 0) begin
-      fail($sformatf("%0d bursts issued for a job past the margin after its read error", late_reads
-           ));
+      fail($sformatf(
+           "%0d bursts presented for a job past the bound after its read error", late_reads));
     end
     if (double_reads != 0) begin
       fail($sformatf(

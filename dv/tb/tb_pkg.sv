@@ -740,16 +740,32 @@ package tb_pkg;
   endfunction
 
   // READS AFTER A READ ERROR
-  // A read error ends its job, and no further read may be issued for it. An error beat is
-  // charged to the one live job that reads its address, and from then on a burst of that
-  // job alone fails the run when its ARVALID rose more than ABORT_SLACK cycles after the
-  // error beat was taken, which leaves the engine's input and output registers and its
-  // abort path a margin. Addresses that two live jobs read, per-token scales and merge jobs
-  // are not charged.
-  localparam int ABORT_SLACK = 32;
+  // An error beat is charged to the one live job that reads its address, and from then on
+  // a burst of that job alone fails the run when its ARVALID rose more than ABORT_LAG
+  // cycles after the error beat was taken, not counting the cycles between in which its
+  // port held ARVALID high and ARREADY low. Addresses that two live jobs read, block
+  // tables, per-token scales and merge jobs are not charged. A block-table error ends the
+  // job only where the walk reaches the entry, so it has no bound at the ports.
+  localparam int ABORT_LAG = 24;
   longint unsigned abort_jobs = 0;  // jobs charged with a read error
   longint unsigned abort_read_lag = 0;  // longest from an error to a later read of its job
-  longint unsigned late_reads = 0;  // bursts past the margin
+  longint unsigned late_reads = 0;  // bursts past the bound
+  longint unsigned ar_stalls[NUM_PORTS][$];  // cycles with ARVALID high and ARREADY low
+
+  function automatic void note_ar_stall(int port);
+    ar_stalls[port].push_back(cycle);
+  endfunction
+
+  // Stall cycles of the port after first and before last
+  function automatic longint unsigned stalls_between(int port, longint unsigned first,
+                                                     longint unsigned last);
+    longint unsigned count = 0;
+    for (int i = ar_stalls[port].size() - 1; i >= 0; i--) begin
+      if (ar_stalls[port][i] <= first) break;
+      if (ar_stalls[port][i] < last) count++;
+    end
+    return count;
+  endfunction
 
   function automatic bit job_reads(job_pages job, int port, longint unsigned addr,
                                    longint unsigned bytes);
@@ -780,6 +796,10 @@ package tb_pkg;
   function automatic void note_read_error(int port, longint unsigned addr, longint unsigned bytes);
     int owner = sole_reader(port, addr, bytes);
     if (owner < 0 || live_jobs[owner].fault_cycle >= 0) return;
+    if (port == 2 && addr <= live_jobs[owner].m_last[0] &&
+        addr + bytes - 1 >= live_jobs[owner].m_first[0]) begin
+      return;
+    end
     live_jobs[owner].fault_cycle = longint'(cycle);
     abort_jobs++;
   endfunction
@@ -796,8 +816,9 @@ package tb_pkg;
       if (owner < 0 || live_jobs[owner].fault_cycle < 0) continue;
       if (since <= longint'(live_jobs[owner].fault_cycle)) continue;
       lag = since - live_jobs[owner].fault_cycle;
+      lag -= stalls_between(port, live_jobs[owner].fault_cycle, since);
       if (lag > abort_read_lag) abort_read_lag = lag;
-      if (lag > ABORT_SLACK) begin
+      if (lag > ABORT_LAG) begin
         if (late_reads == 0) begin
           $error("%s read at %h for job %0d presented %0d cycles after its read error",
                  port == 0 ? "K" : port == 1 ? "V" : "M", addr, live_jobs[owner].index, lag);

@@ -161,7 +161,7 @@ These run outside CI. The tools each step uses are listed in
 | the engine's tanh T against float64 tanh, 2^24 inputs over every binade and segment edge | 2^-18 relative | worst 5.1e-7 (2^-20.9) | `make accuracy` |
 | accuracy of soft cap, the review's SC-1 case inside the restated domain, and under the old condition | as above inside, reported outside | 1.15e-4 inside, 1.13e-2 outside | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 3.0e-3 | `make accuracy` |
-| fault recovery, next job after a faulting job's completion | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`, `logit_read_errors`, `logit_late_errors`) |
+| fault recovery, from a faulting job's completion to the next job's, where the next job is a short one queued with it (at most 300 keys over one or two KV heads, no merge) | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`, `logit_read_errors`, `logit_late_errors`) |
 | line and branch coverage from a random initial state, and the 198 cover points | 90 % | 99.7 % lines, 99.4 % branches, 198 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 79 rows: 59 killed, 18 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72, M76 and M83 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
@@ -170,9 +170,24 @@ These run outside CI. The tools each step uses are listed in
 | seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 501, on the RTL of release 1.3 (release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 137 runs passed (40.9 CPU minutes) | `make soak SOAK_SEEDS=501` |
 
 Keys per cycle count from the first K or V beat to the last completion's
-write response, without RVALID gaps. The throughput figures are those of the
-seeds named, which are the first seeds of their tests and so run in CI. Other
-seeds land within about half a percent.
+write response, without RVALID gaps. The throughput figures, and the floors of
+0.90, 0.85 and 0.45 that they are held to, apply to the testbench's memory model
+and to the stream lengths of the table. The model draws the latency of each
+read burst from 200 to 400 cycles once it has taken the AR, and of each write
+response once it has the AW and the last W beat. In every cycle it sends at
+most one beat, of a due burst (the oldest of its ID whose latency has run out).
+Half of the time it stays with the burst of the last beat, and otherwise it
+picks a due burst at random, so the beats of several due bursts interleave.
+These runs have no backpressure. A stream is eight jobs of 4,096 keys, and a
+prefill run 256 jobs. Shorter streams land lower (0.766 for a lone job), and
+other service orders move the figures (see the known issues). The figures are
+those of the seeds named, which are the first seeds of their tests and so run
+in CI, and other seeds land within about half a percent (`perf_stream` 0.915
+and 0.922 on seeds 31 and 32).
+
+The fault-recovery limit is measured and held for a short next job only,
+because a merge or a long decode after a fault needs more than 2,000 cycles on
+its own.
 
 ### Synthesis, gate level and layout
 
@@ -378,11 +393,17 @@ is proved equal to that synthesized netlist.
   already reach every line and branch of the unit. Its line and branch
   figures therefore say little about rotation, and the RoPE cover points of
   `hh_cover_chk` carry that part.
-- The check that a job issues no read after its read error allows 32 cycles
-  for the error to reach the engine's read paths, a margin of the
-  testbench's, where the interface says only that no further read is issued.
-  The longest lag seen is 5 cycles. Per-token and block-scale reads and merge
-  jobs are not charged by that check.
+- The throughput floors are held under the testbench's memory model alone.
+  Eight-job decode streams were also run on memory models that the
+  testbench does not keep, and gave 0.906 to 0.911 with each due burst
+  served whole in random order and 0.888 to 0.904 with the beats of all due
+  bursts interleaved, below the 0.90 floor, and about 0.90 with streams of
+  three jobs. These runs are not reproduced by any target of the tree.
+- The check that a job presents no read more than 24 cycles after its read
+  error, the interface's bound, charges neither per-token and block-scale
+  reads, merge jobs nor block-table errors. The longest lag seen is 8 cycles.
+  That a block-table read error stops the job's pages at the erroring beat is
+  not checked by the testbench.
 - The interface gives no row for a block-table, K/V page, per-token scale or
   block-scale read that meets an output or partial-state write of its own
   job or of a later job, nor for a merge job's partial-state read that meets
