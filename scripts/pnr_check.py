@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Fail a routed block on unrouted nets, router DRC violations, negative slack or a
-missing SRAM macro."""
+"""Fail a routed block on unrouted nets, router DRC violations, negative slack of
+the registers or of the ports, or a missing SRAM macro."""
 
 import argparse
 import json
@@ -15,6 +15,13 @@ SLACK_LINE = re.compile(
 LATENCY_LINE = re.compile(
     r"^(?P<corner>\w+) clock latency min (?P<early>-?[\d.]+) max (?P<late>-?[\d.]+)$"
 )
+PORT_CLOCK_LINE = re.compile(
+    r"^(?P<corner>\w+) port clock early (?P<early>-?[\d.]+) late (?P<late>-?[\d.]+)$"
+)
+PORT_LINE = re.compile(
+    r"^(?P<corner>\w+) port (?P<direction>input|output) (?P<check>setup|hold) "
+    r"worst (?P<worst>-?[\d.]+) endpoints (?P<endpoints>\d+)$"
+)
 UNROUTED_LINE = re.compile(r"^unrouted (?P<count>\d+)$")
 DRC_METRIC = "detailedroute__route__drc_errors"
 
@@ -22,10 +29,14 @@ DRC_METRIC = "detailedroute__route__drc_errors"
 def read_signoff(path, corners, errors):
     slacks = {}
     latencies = {}
+    port_clocks = {}
+    ports = {}
     unrouted = None
     for line in path.read_text().splitlines():
         slack = SLACK_LINE.match(line)
         latency = LATENCY_LINE.match(line)
+        port_clock = PORT_CLOCK_LINE.match(line)
+        port = PORT_LINE.match(line)
         count = UNROUTED_LINE.match(line)
         if slack:
             slacks[(slack["corner"], slack["check"])] = (
@@ -35,6 +46,13 @@ def read_signoff(path, corners, errors):
             )
         elif latency:
             latencies[latency["corner"]] = (float(latency["early"]), float(latency["late"]))
+        elif port_clock:
+            port_clocks[port_clock["corner"]] = (float(port_clock["early"]), float(port_clock["late"]))
+        elif port:
+            ports[(port["corner"], port["direction"], port["check"])] = (
+                float(port["worst"]),
+                int(port["endpoints"]),
+            )
         elif count:
             unrouted = int(count["count"])
         else:
@@ -46,9 +64,15 @@ def read_signoff(path, corners, errors):
                 errors.append(f"{path.name}: no {check} slack at {corner}")
         if corner not in latencies:
             errors.append(f"{path.name}: no clock latency at {corner}")
+        if corner not in port_clocks:
+            errors.append(f"{path.name}: no neighbour clock of the ports at {corner}")
+        for direction in ("input", "output"):
+            for check in ("setup", "hold"):
+                if (corner, direction, check) not in ports:
+                    errors.append(f"{path.name}: no {direction} {check} slack at {corner}")
     if unrouted is None:
         errors.append(f"{path.name}: no unrouted-net count")
-    return slacks, latencies, unrouted
+    return slacks, latencies, port_clocks, ports, unrouted
 
 
 def read_metric(path, key, errors):
@@ -83,7 +107,7 @@ def main():
         print("\n".join(errors))
         return 1
 
-    slacks, latencies, unrouted = read_signoff(signoff, args.corners, errors)
+    slacks, latencies, port_clocks, ports, unrouted = read_signoff(signoff, args.corners, errors)
     drc = read_metric(route, DRC_METRIC, errors)
     cells = read_metric(final, "finish__design__instance__count__stdcell", errors)
     macros = read_metric(final, "finish__design__instance__count__macros", errors)
@@ -101,6 +125,12 @@ def main():
             f"over {endpoints} endpoints"
         )
 
+    for corner, (early, late) in sorted(port_clocks.items()):
+        print(f"{corner} ports timed against neighbours clocked from {early:.1f} to {late:.1f} ps")
+    for (corner, direction, check), (worst, endpoints) in sorted(ports.items()):
+        print(f"{corner} {direction} {check}: worst slack {worst:.1f} ps, {endpoints} ports or "
+              f"endpoints negative")
+
     # VERDICT
     if drc is not None and drc != 0:
         errors.append(f"{drc} router DRC violations")
@@ -111,6 +141,9 @@ def main():
     for (corner, check), (worst, _, _) in sorted(slacks.items()):
         if worst < 0:
             errors.append(f"negative {check} slack at {corner}: {worst:.1f} ps")
+    for (corner, direction, check), (worst, _) in sorted(ports.items()):
+        if worst < 0:
+            errors.append(f"negative {direction} {check} slack at {corner}: {worst:.1f} ps")
 
     for error in errors:
         print(f"FAIL: {error}")

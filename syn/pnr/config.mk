@@ -28,7 +28,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # REPAIR
-export SKIP_CTS_REPAIR_TIMING ?= 0
+# Once the tree is built the port delays count from its earliest and latest
+# registers at each corner. The hook that sets them also runs the repair after
+# clock tree synthesis, so the flow's own repair of that step is off.
+export SKIP_CTS_REPAIR_TIMING ?= 1
+export POST_CTS_TCL ?= $(PNR_HOME)cts_ports.tcl
 export HOLD_SLACK_MARGIN ?= 20
 
 # The routed wires are faster than the estimate at BC, so hold is repaired

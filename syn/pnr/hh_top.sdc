@@ -3,7 +3,10 @@ set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # IO CLOCK
-# clk_io models neighbours on this clock distribution, with one insertion delay at both corners.
+# clk_io models neighbours on this clock distribution. Until the tree is built
+# they are clocked at its expected insertion delay. After clock tree synthesis
+# the flow counts the port delays from the earliest and the latest register of
+# each corner instead (port_clock.tcl).
 set clk_insertion 450
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks clk_io]

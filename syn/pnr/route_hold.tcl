@@ -8,6 +8,11 @@ define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/5_2_route_hold.spef
 read_spef $::env(RESULTS_DIR)/5_2_route_hold.spef
+
+# The routed clock wires can move the earliest and the latest register, so the
+# port delays are counted from them once more.
+source [file join [file dirname [info script]] port_clock.tcl]
+reference_ports_to_tree $::env(CORNERS)
 report_worst_slack -min
 report_tns -min
 

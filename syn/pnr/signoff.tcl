@@ -1,5 +1,10 @@
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
+# The port delays of the flow count from the sinks of the tree as it was
+# before routing, so they are counted from the routed tree first.
+source [file join [file dirname [info script]] port_clock.tcl]
+reference_ports_to_tree $::env(CORNERS)
+
 # SLACK BY CORNER
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
@@ -22,6 +27,35 @@ foreach corner $::env(CORNERS) {
       # Slacks come in seconds and are written in picoseconds.
       puts $report [format "%s %s worst %.1f total %.1f endpoints %d" $corner $check \
         [expr {$worst * 1e12}] [expr {$total * 1e12}] [llength $ends]]
+    }
+  }
+}
+
+# PORT SLACK
+# Each corner times the ports alone against neighbours clocked between its
+# earliest and its latest sink (port_clock.tcl).
+set port_groups [port_delays]
+foreach corner $::env(CORNERS) {
+  lassign [time_ports_at_corner $corner $port_groups] early late
+  puts $report [format "%s port clock early %.1f late %.1f" $corner $early $late]
+  foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+    set side [expr {$direction eq "input" ? "-from" : "-to"}]
+    foreach {check delay} {setup max hold min} {
+      set ends [find_timing_paths $side $ports -path_delay $delay -corner $corner \
+        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+      set worst ""
+      foreach end [find_timing_paths $side $ports -path_delay $delay -corner $corner] {
+        set slack [$end slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      if {$worst eq ""} {
+        puts $report "$corner port $direction $check unconstrained"
+      } else {
+        puts $report [format "%s port %s %s worst %.1f endpoints %d" $corner $direction $check \
+          [expr {$worst * 1e12}] [llength $ends]]
+      }
     }
   }
 }
