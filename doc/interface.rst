@@ -89,6 +89,14 @@ presented in that first cycle completes normally after one wait cycle.
 A write burst cut by reset cannot be finished by the engine. Software avoids
 it with CTRL.QUIESCE (see below) before a planned reset.
 
+Every port runs on ``clk``. Every input is taken by a register at the pin or
+by the load enable of a slice register, and every output leaves a register.
+The interconnect on each side of a port may take 60 % of the cycle, and must
+hold data for 50 ps past the edge. The engine's ports meet these budgets
+against a neighbour on the same clock distribution whose clock arrives no
+earlier than the engine's earliest clock sink and no later than its latest,
+at each corner.
+
 Registers
 ---------
 
