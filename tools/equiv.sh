@@ -2,7 +2,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --kept WORK TOP NETLIST FILELIST PARAMS KEPT [--only PATH|MODULE]" >&2
+  echo "usage: $0 --kept WORK TOP NETLIST FILELIST PARAMS KEPT UNITS [--only PATH|MODULE]" >&2
   echo "       $0 --module WORK TOP NETLIST_TOP NETLIST FILELIST [-G NAME=VALUE ..] [--blackbox MODULE ..]" >&2
   echo "       $0 --netlist WORK TOP NETLIST GOLDEN_NETLIST" >&2
   exit 2
@@ -29,16 +29,18 @@ shift || usage
 # KEPT BORDERS
 # Every kept module of the netlist is proved against its RTL with the kept
 # modules below it as black boxes, one proof after another. The chain passes
-# only if the plan covers every module of the netlist and each proof passes.
+# only if the plan covers every module of the netlist, every module of UNITS
+# has a proof of its own and each proof passes.
 if [ "$mode" = "--kept" ]; then
-  [ $# -ge 6 ] || usage
+  [ $# -ge 7 ] || usage
   work=$1
   top=$2
   netlist=$3
   filelist=$4
   read -r -a params <<< "$5"
   read -r -a kept <<< "$6"
-  shift 6
+  read -r -a units <<< "$7"
+  shift 7
   only=""
   if [ $# -gt 0 ]; then
     [ $# -eq 2 ] && [ "$1" = "--only" ] || usage
@@ -49,8 +51,8 @@ if [ "$mode" = "--kept" ]; then
   mkdir -p "$work"
   work=$(realpath "$work")
   python3 "$(dirname "$script")/equiv_plan.py" --netlist "$netlist" --top "$top" \
-    --params "${params[@]}" --keep "${kept[@]}" --lib "$macro_lib" --blackbox "$macro" \
-    --filelist "$filelist" --work "$work/plan"
+    --params "${params[@]}" --keep "${kept[@]}" --units "${units[@]}" --lib "$macro_lib" \
+    --blackbox "$macro" --filelist "$filelist" --work "$work/plan"
 
   boxes=()
   for module in "${kept[@]}" "$macro"; do

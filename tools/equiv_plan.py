@@ -148,9 +148,15 @@ def plan(args):
         proofs.append((path, source, net_module, " ".join(params), os.path.join("netlist", file_name(path))))
 
     # COVERAGE
-    missing = [name for name in args.keep if name not in {proof[1] for proof in proofs}]
+    proved = {proof[1] for proof in proofs}
+    missing = [name for name in args.keep if name not in proved]
     if missing:
         raise PlanError(f"the netlist keeps no border of {' '.join(missing)}")
+    unproved = [name for name in args.units if name not in proved]
+    if unproved:
+        raise PlanError(
+            f"no proof of its own for {' '.join(unproved)}: keep the border of each, "
+            f"or its logic falls into the proof of its parent")
     unreached = sorted(set(modules) - reached)
     if unreached:
         raise PlanError(f"modules of the netlist outside the kept hierarchy: {' '.join(unreached)}")
@@ -166,11 +172,13 @@ def plan(args):
 def main():
     parser = argparse.ArgumentParser(
         description="Lists the proofs of a netlist whose module borders were kept: one for each "
-        "kept module and parameter set, against the RTL, with the kept modules below it as black boxes.")
+        "kept module and parameter set, against the RTL, with the kept modules below it as black boxes. "
+        "Every module of --units must have a proof of its own.")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--params", nargs="*", default=[])
     parser.add_argument("--keep", nargs="+", required=True)
+    parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--lib", nargs="*", default=[])
     parser.add_argument("--blackbox", nargs="*", default=[])
     parser.add_argument("--filelist", required=True)
