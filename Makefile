@@ -222,15 +222,19 @@ gate-decode: $(GATE_NETLIST)
 PNR_TOP ?= hh_top
 PNR_PARAMS ?= NUM_ROWS=1 DOT_WIDTH=32
 PNR_NAME ?= hh_top_r1_d32
-# Synthesis keeps the borders of these modules, and each is proved apart. The
-# reset synchronizer is among them because, inside the top's own proof, the
-# checker finds no partner for its output register and would need its rule on
-# reset pulses turned off. The lanes of hh_rope are kept inside it, because the
-# proof of hh_rope as a whole gave no answer within an hour, and so are the two
-# chunk decoders of hh_deq, because hh_deq with its FP4 fold gave none in half
-# an hour.
+# Synthesis keeps the borders of these modules, and each is proved apart. Every
+# unit must be among them. PNR_UNITS names each folder of rtl/ whose top module
+# is hh_<folder>, and the proofs fail before the first one starts when one of
+# these units has no proof of its own. The reset synchronizer is kept because,
+# inside the top's own proof, the checker finds no partner for its output
+# register and would need its rule on reset pulses turned off. The lanes of
+# hh_rope are kept inside it, because the proof of hh_rope as a whole gave no
+# answer within an hour, and so are the two chunk decoders of hh_deq, because
+# hh_deq with its FP4 fold gave none in half an hour.
 PNR_KEEP ?= hh_rst_sync hh_cmd hh_seq hh_bt hh_kvf hh_deq hh_deq_chunk hh_rope hh_rope_lane hh_score \
-  hh_wgt hh_out hh_mrg
+  hh_logit hh_wgt hh_out hh_mrg
+PNR_UNITS ?= $(filter-out $(PNR_TOP),$(foreach folder,$(sort $(notdir $(wildcard rtl/*))), \
+  $(if $(wildcard rtl/$(folder)/hh_$(folder).v),hh_$(folder))))
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_NAME))
 PNR_FLOW_DIRS := results reports logs
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
@@ -280,11 +284,12 @@ pnr-equiv-route:
 PNR_UNIT ?= $(PNR_TOP)
 pnr-equiv-units:
 	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) \
-	  "$(PNR_PARAMS)" "$(PNR_KEEP)"
+	  "$(PNR_PARAMS)" "$(PNR_KEEP)" "$(PNR_UNITS)"
 
 pnr-equiv-unit:
 	$(EQUIV_CMD) --kept $(PNR_DIR)/equiv_unit/$(subst /,.,$(subst [,_,$(subst ],_,$(PNR_UNIT)))) \
-	  $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) "$(PNR_PARAMS)" "$(PNR_KEEP)" --only '$(PNR_UNIT)'
+	  $(PNR_TOP) $(PNR_DIR)/synth/netlist.v $(RTL_F) "$(PNR_PARAMS)" "$(PNR_KEEP)" "$(PNR_UNITS)" \
+	  --only '$(PNR_UNIT)'
 
 # Together the two prove the routed netlist equal to the RTL.
 pnr-equiv:
