@@ -802,6 +802,28 @@ def scenario_dr4_late_bt_error(seed):
     return case
 
 
+def scenario_bt_error_second_beat(seed):
+    """A block-table read error on entry 8 of 40, the first entry of the second beat."""
+    case = CaseBuilder(seed)
+    seq = case.add_sequence(640, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq, group=2))
+    case.fault(seq.bt_addr + 32, seq.bt_addr + 35)
+    seq_good = case.add_sequence(40, 16, FP8, 128, heads=1)
+    case.submit(case.job(seq_good, group=4))
+    return case
+
+
+def scenario_bt_error_deep(seed):
+    """A block-table read error on entry 150 of 200, with per-token scales."""
+    case = CaseBuilder(seed, pool_pages=1024)
+    seq = case.add_sequence(200 * 16, 16, INT8, 64, heads=1, smode=P["SMODE_TOKEN"])
+    case.submit(case.job(seq, group=8, smode=P["SMODE_TOKEN"]))
+    case.fault(seq.bt_addr + 4 * 150, seq.bt_addr + 4 * 150 + 3)
+    seq_good = case.add_sequence(300, 16, FP8, 64, heads=1)
+    case.submit(case.job(seq_good, group=8))
+    return case
+
+
 def scenario_dr6_token_scales(seed):
     """d = 256, FP8, 64-token pages with per-token scales (throughput of the scale reads)."""
     case = perf_case(seed)
@@ -1060,6 +1082,8 @@ SCENARIOS = {
     "random_faults": (scenario_random_faults, 38),
     "random_nonfinite": (scenario_random_nonfinite, 41),
     "dr4_late_bt_error": (scenario_dr4_late_bt_error, 32),
+    "bt_error_second_beat": (scenario_bt_error_second_beat, 52),
+    "bt_error_deep": (scenario_bt_error_deep, 44),
     "dr6_token_scales": (scenario_dr6_token_scales, 33),
     "perf_tok_stream": (scenario_perf_tok_stream, 46),
     "perf_tok_heads": (scenario_perf_tok_heads, 47),

@@ -118,7 +118,7 @@ module tb_hbm_rd #(
             end
           end
           if (rresp != 2'b00 && burst.epoch == reset_epoch) begin
-            note_read_error(PORT, beat_addr, BEAT_BYTES);
+            note_read_error(PORT, beat_addr, BEAT_BYTES, longint'(burst.serial));
           end
           if (last_id >= 0 && int'(rid) != last_id) id_switches[PORT]++;
           last_id = int'(rid);
@@ -164,6 +164,7 @@ module tb_hbm_rd #(
         burst.mix    = count_mix_burst(burst.addr, longint'(burst.len + 1) * BEAT_BYTES);
         pending.push_back(burst);
         count_read_burst(PORT, burst.serial, burst.addr, longint'(burst.len + 1) * BEAT_BYTES);
+        if (PORT == PORT_M) note_table_burst(longint'(burst.serial), burst.addr, burst.len + 1);
         check_late_read(PORT, burst.addr, burst.len + 1, BEAT_BYTES, ar_since);
         ar_since = -1;
         if (PORT == PORT_K || PORT == PORT_V) begin

@@ -127,6 +127,9 @@ module tb_host (
     if ($test$plusargs("max_recovery=")) $display("RESULT recovery_cycles=%0d", recovery_cycles);
     $display("RESULT abort_jobs=%0d", abort_jobs);
     $display("RESULT abort_read_lag=%0d", abort_read_lag);
+    $display("RESULT table_error_jobs=%0d", table_error_jobs);
+    $display("RESULT table_barred_entries=%0d", table_barred_entries);
+    $display("RESULT table_checked_beats=%0d", table_checked_beats);
     if (hold_cycles != 0) $display("RESULT held_stale=%0d", held_stale);
     if (mix_lo.size() > 0) $display("RESULT mixed_reads=%0d", mixed_reads);
     if (overlap_reads) begin
@@ -838,6 +841,14 @@ module tb_host (
     if ($value$plusargs("expect_abort_jobs=%d", number) && abort_jobs != number) begin
       fail($sformatf("%0d jobs charged with a read error, %0d expected", abort_jobs, number));
     end
+    if ($value$plusargs("min_table_checked_beats=%d", number) && table_checked_beats < number)
+    begin
+      fail($sformatf(
+           "%0d beats checked against a block-table read error, %0d expected at least",
+           table_checked_beats,
+           number
+           ));
+    end
     if (unmixed_ranges() != 0) begin
       fail($sformatf(
            "%0d mix ranges whose read burst sent no mix of old and new beats", unmixed_ranges()));
@@ -849,6 +860,13 @@ module tb_host (
     if (late_reads != 0) begin
       fail($sformatf(
            "%0d bursts presented for a job past the bound after its read error", late_reads));
+    end
+    if (table_barred_reads != 0) begin
+      fail($sformatf(
+           "%0d K, V and scale beats read past a block-table read error, first: %s",
+           table_barred_reads,
+           first_table_read
+           ));
     end
     if (double_reads != 0) begin
       fail($sformatf(

@@ -370,24 +370,39 @@ package tb_pkg;
   localparam longint unsigned S_KEY = 64'h1 << 61;  // marks scale runs and their beats
   localparam int SCALE_READ_BEAT = 32;
   localparam longint unsigned ADDR_END = 64'h1 << 48;
+  localparam longint unsigned NO_ENTRY = '1;
 
   class job_pages;
     logic [15:0] index;
     longint unsigned slice_bytes;
     longint unsigned run_bytes;  // per-token or block scales of one page and KV head
     longint unsigned spans[longint unsigned][$];  // slice base to one beat span per entry
+    longint unsigned span_entries[longint unsigned][$];  // block-table entry of each span
     int unsigned reads[longint unsigned];  // beat address to reads charged to the job
     longint unsigned m_first[$];  // byte ranges the job reads on the M port
     longint unsigned m_last[$];
     longint fault_cycle = -1;  // cycle its first read error was taken
+    longint unsigned entry_first = 1;  // block-table entries its passes need
+    longint unsigned entry_last = 0;
+    longint unsigned entry_end = 0;  // one past the last entry it lists
+    longint unsigned entry_stop = NO_ENTRY;  // first entry barred by a block-table error
+    longint unsigned table_error_addr = 0;  // that error beat and the cycle it was taken
+    longint unsigned table_error_cycle = 0;
+    longint table_reads[longint unsigned];  // block-table beat to the serial of its first read
 
-    // The queue is copied out and back, because Verilator cannot push onto a queue inside
+    // The queues are copied out and back, because Verilator cannot push onto a queue inside
     // an associative array that is a class member.
-    function void add_span(longint unsigned slice, longint unsigned span);
+    function void add_span(longint unsigned slice, longint unsigned span, longint unsigned entry);
       longint unsigned list[$];
-      if (spans.exists(slice)) list = spans[slice];
+      longint unsigned entries[$];
+      if (spans.exists(slice)) begin
+        list = spans[slice];
+        entries = span_entries[slice];
+      end
       list.push_back(span);
+      entries.push_back(entry);
       spans[slice] = list;
+      span_entries[slice] = entries;
     endfunction
   endclass
 
@@ -395,6 +410,11 @@ package tb_pkg;
   longint unsigned double_reads = 0;
   longint unsigned span_reads = 0;  // of double_reads, beats outside every span of their job
   string first_double_read = "";
+  longint unsigned table_error_jobs = 0;  // jobs stopped by a block-table read error
+  longint unsigned table_barred_entries = 0;  // listed entries those errors barred
+  longint unsigned table_checked_beats = 0;  // beats checked against such a stop
+  longint unsigned table_barred_reads = 0;  // of double_reads, beats read past the stop
+  string first_table_read = "";
 
   function automatic longint unsigned field(logic [511:0] desc, int word, int lsb, int width);
     return longint'((desc[32*word+:32] >> lsb) & ((64'd1 << width) - 1));
@@ -627,14 +647,17 @@ package tb_pkg;
       end
     end
     if (low > high) return;
+    job.entry_first = low / d.page_size;
+    job.entry_last  = high / d.page_size;
 
     // beat spans of the needed entries
-    for (longint unsigned e = low / d.page_size; e <= high / d.page_size; e++) begin
+    for (longint unsigned e = job.entry_first; e <= job.entry_last; e++) begin
       entry = mem_read(d.bt_addr + 4 * e) >> (8 * ((d.bt_addr + 4 * e) % MEM_BEAT_BYTES));
       page  = longint'(entry);
 
       // no page at or after an out-of-pool entry is read
       if (page >= pool_pages) break;
+      job.entry_end = e + 1;
       first_key = (low > e * d.page_size) ? low - e * d.page_size : 0;
       last_key = (high < e * d.page_size + d.page_size - 1) ? high - e * d.page_size : d.page_size - 1;
       span = (first_key * key_bytes / KV_READ_BEAT) << 32 |
@@ -643,12 +666,12 @@ package tb_pkg;
           ((last_key + 1) * scale_bytes - 1) / SCALE_READ_BEAT;
       for (longint unsigned h = d.kv_first; h < d.kv_first + d.kv_heads; h++) begin
         base = page * page_stride + h * job.slice_bytes;
-        job.add_span(kpool_base + base, span);
-        job.add_span(V_KEY | (vpool_base + base), span);
+        job.add_span(kpool_base + base, span, e);
+        job.add_span(V_KEY | (vpool_base + base), span, e);
         if (scale_bytes != 0) begin
           base = page * scale_stride + h * job.run_bytes;
-          job.add_span(S_KEY | (kscale_base + base), scale_span);
-          job.add_span(S_KEY | V_KEY | (vscale_base + base), scale_span);
+          job.add_span(S_KEY | (kscale_base + base), scale_span, e);
+          job.add_span(S_KEY | V_KEY | (vscale_base + base), scale_span, e);
         end
       end
     end
@@ -689,15 +712,31 @@ package tb_pkg;
     return origin + offset / stride * stride + offset % stride / size * size;
   endfunction
 
+  // Entries of the job below limit whose span in the region of key holds beat. The lowest
+  // entry at or above limit whose span holds it goes to barred, NO_ENTRY when none does.
+  function automatic int unsigned entries_holding(job_pages job, longint unsigned key,
+                                                  longint unsigned beat, longint unsigned limit,
+                                                  output longint unsigned barred);
+    longint unsigned spans[$];
+    longint unsigned entries[$];
+    int unsigned count = 0;
+    barred = NO_ENTRY;
+    if (!job.spans.exists(key)) return 0;
+    spans   = job.spans[key];
+    entries = job.span_entries[key];
+    foreach (spans[k]) begin
+      if (beat < (spans[k] >> 32) || beat > spans[k][31:0]) continue;
+      if (entries[k] < limit) count++;
+      else if (entries[k] < barred) barred = entries[k];
+    end
+    return count;
+  endfunction
+
   // Entries of the job whose span in the region of key holds beat.
   function automatic int unsigned spans_holding(job_pages job, longint unsigned key,
                                                 longint unsigned beat);
-    longint unsigned spans[$];
-    int unsigned count = 0;
-    if (!job.spans.exists(key)) return 0;
-    spans = job.spans[key];
-    foreach (spans[k]) if (beat >= (spans[k] >> 32) && beat <= spans[k][31:0]) count++;
-    return count;
+    longint unsigned barred;
+    return entries_holding(job, key, beat, NO_ENTRY, barred);
   endfunction
 
   // One K or V beat read. Returns an empty string or the reason it may not be read.
@@ -706,17 +745,22 @@ package tb_pkg;
     longint unsigned tag = is_v ? V_KEY : 0;
     longint unsigned slice;
     longint unsigned spans[$];
+    longint unsigned barred;
     int unsigned allowed;
+    bit stopped = 1'b0;
     string again = "";
     string outside = "";
+    string past_error = "";
     if (addr < pool || page_stride == 0) return "outside the pool";
     foreach (live_jobs[i]) begin
       job_pages job = live_jobs[i];
       if (job.slice_bytes == 0) continue;
       slice = region_base(pool, addr, page_stride, job.slice_bytes);
       if (!job.spans.exists(tag | slice)) continue;
-      allowed = spans_holding(job, tag | slice, (addr - slice) / KV_READ_BEAT);
-      if (allowed == 0) begin
+      allowed =
+          entries_holding(job, tag | slice, (addr - slice) / KV_READ_BEAT, job.entry_stop, barred);
+      if (job.entry_stop != NO_ENTRY) stopped = 1'b1;
+      if (allowed == 0 && barred == NO_ENTRY) begin
         if (outside == "") begin
           spans   = job.spans[tag|slice];
           outside = $sformatf("outside the spans of job %0d, beats ", job.index);
@@ -727,9 +771,18 @@ package tb_pkg;
       if (!job.reads.exists(tag | addr)) job.reads[tag|addr] = 0;
       if (job.reads[tag|addr] < allowed) begin
         job.reads[tag|addr]++;
+        if (stopped) table_checked_beats++;
         return "";
       end
-      if (again == "") again = $sformatf("read again by job %0d", job.index);
+      if (barred != NO_ENTRY && past_error == "") begin
+        past_error = table_error_reason(job, barred, (slice - pool) / page_stride);
+      end else if (again == "") begin
+        again = $sformatf("read again by job %0d", job.index);
+      end
+    end
+    if (stopped) table_checked_beats++;
+    if (past_error != "") begin
+      return note_table_read($sformatf("%s beat %h", is_v ? "V" : "K", addr), past_error);
     end
     if (again != "") return again;
     if (outside != "") begin
@@ -744,8 +797,15 @@ package tb_pkg;
   // a burst of that job alone fails the run when its ARVALID rose more than ABORT_LAG
   // cycles after the error beat was taken, not counting the cycles between in which its
   // port held ARVALID high and ARREADY low. Addresses that two live jobs read, block
-  // tables, per-token scales and merge jobs are not charged. A block-table error ends the
-  // job only where the walk reaches the entry, so it has no bound at the ports.
+  // tables, per-token scales and merge jobs are not charged.
+  //
+  // A block-table error ends the job only where the walk reaches the entry, so it has no
+  // bound in cycles. It bars instead, from the cycle its beat is taken, the spans of the
+  // first entry of the beat that the job needs and of every later entry, K, V and scale
+  // beats alike, as an out-of-pool entry does. A page that an earlier entry also names
+  // keeps the reads of that entry. The error is charged only on the job's first read of
+  // the beat, because a later pass reads the beat again while an earlier pass may still
+  // read the pages past it.
   localparam int ABORT_LAG = 24;
   longint unsigned abort_jobs = 0;  // jobs charged with a read error
   longint unsigned abort_read_lag = 0;  // longest from an error to a later read of its job
@@ -793,13 +853,72 @@ package tb_pkg;
     return found;
   endfunction
 
-  function automatic void note_read_error(int port, longint unsigned addr, longint unsigned bytes);
+  function automatic bit in_table(job_pages job, longint unsigned addr, longint unsigned bytes);
+    return addr <= job.m_last[0] && addr + bytes - 1 >= job.m_first[0];
+  endfunction
+
+  // The serial of each job's first read of each block-table beat, at its AR handshake
+  function automatic void note_table_burst(longint serial, longint unsigned addr,
+                                           int unsigned beats);
+    longint unsigned beat;
+    int owner;
+    for (int unsigned b = 0; b < beats; b++) begin
+      beat  = addr + b * MEM_BEAT_BYTES;
+      owner = sole_reader(2, beat, MEM_BEAT_BYTES);
+      if (owner < 0 || !in_table(live_jobs[owner], beat, MEM_BEAT_BYTES)) continue;
+      if (!live_jobs[owner].table_reads.exists(beat >> 5)) begin
+        live_jobs[owner].table_reads[beat>>5] = serial;
+      end
+    end
+  endfunction
+
+  function automatic void note_table_error(job_pages job, longint unsigned addr, longint serial);
+    longint unsigned entry = (addr - job.m_first[0]) / 4;
+    longint unsigned listed;
+    if (!job.table_reads.exists(addr >> 5) || job.table_reads[addr>>5] != serial) return;
+    if (entry < job.entry_first) entry = job.entry_first;
+    if (entry > job.entry_last || entry >= job.entry_stop) return;
+    if (job.entry_stop == NO_ENTRY) table_error_jobs++;
+    listed = (job.entry_stop < job.entry_end) ? job.entry_stop : job.entry_end;
+    if (entry < listed) table_barred_entries += listed - entry;
+    job.entry_stop = entry;
+    job.table_error_addr = addr;
+    job.table_error_cycle = cycle;
+    $display(
+        "hbm: block-table beat %h of job %0d gets the error in cycle %0d, entries %0d on barred",
+        addr, job.index, cycle, entry);
+  endfunction
+
+  function automatic string table_error_reason(job_pages job, longint unsigned entry,
+                                               longint unsigned page);
+    string error = $sformatf(
+        "beat %h taken in cycle %0d", job.table_error_addr, job.table_error_cycle
+    );
+    string where = $sformatf("of page %0d, entry %0d of job %0d", page, entry, job.index);
+    return $sformatf(
+        "%s, read in cycle %0d past its block-table error (%s, entries %0d on)",
+        where,
+        cycle,
+        error,
+        job.entry_stop
+    );
+  endfunction
+
+  function automatic string note_table_read(string what, string reason);
+    if (table_barred_reads == 0) first_table_read = {what, " ", reason};
+    table_barred_reads++;
+    return reason;
+  endfunction
+
+  function automatic void note_read_error(int port, longint unsigned addr, longint unsigned bytes,
+                                          longint serial = -1);
     int owner = sole_reader(port, addr, bytes);
-    if (owner < 0 || live_jobs[owner].fault_cycle >= 0) return;
-    if (port == 2 && addr <= live_jobs[owner].m_last[0] &&
-        addr + bytes - 1 >= live_jobs[owner].m_first[0]) begin
+    if (owner < 0) return;
+    if (port == 2 && in_table(live_jobs[owner], addr, bytes)) begin
+      note_table_error(live_jobs[owner], addr, serial);
       return;
     end
+    if (live_jobs[owner].fault_cycle >= 0) return;
     live_jobs[owner].fault_cycle = longint'(cycle);
     abort_jobs++;
   endfunction
@@ -836,9 +955,12 @@ package tb_pkg;
     longint unsigned run;
     longint unsigned base;
     longint unsigned tag;
+    longint unsigned barred;
     int unsigned allowed;
+    bit stopped = 1'b0;
     string again = "";
     string outside = "";
+    string past_error = "";
     if (scale_stride == 0) return "with SCALE_STRIDE 0";
     foreach (live_jobs[i]) begin
       job_pages job = live_jobs[i];
@@ -849,19 +971,28 @@ package tb_pkg;
         if (addr < base) continue;
         run = region_base(base, addr, scale_stride, job.run_bytes);
         if (!job.spans.exists(tag | run)) continue;
-        allowed = spans_holding(job, tag | run, (addr - run) / SCALE_READ_BEAT);
-        if (allowed == 0) begin
+        allowed =
+            entries_holding(job, tag | run, (addr - run) / SCALE_READ_BEAT, job.entry_stop, barred);
+        if (job.entry_stop != NO_ENTRY) stopped = 1'b1;
+        if (allowed == 0 && barred == NO_ENTRY) begin
           if (outside == "") outside = $sformatf("outside the scale spans of job %0d", job.index);
           continue;
         end
         if (!job.reads.exists(tag | addr)) job.reads[tag|addr] = 0;
         if (job.reads[tag|addr] < allowed) begin
           job.reads[tag|addr]++;
+          if (stopped) table_checked_beats++;
           return "";
         end
-        if (again == "") again = $sformatf("scale read again by job %0d", job.index);
+        if (barred != NO_ENTRY && past_error == "") begin
+          past_error = table_error_reason(job, barred, (run - base) / scale_stride);
+        end else if (again == "") begin
+          again = $sformatf("scale read again by job %0d", job.index);
+        end
       end
     end
+    if (stopped) table_checked_beats++;
+    if (past_error != "") return note_table_read($sformatf("scale beat %h", addr), past_error);
     if (again != "") return again;
     if (outside != "") begin
       span_reads++;
