@@ -507,8 +507,8 @@ README carries every row that is not yet covered.
        record reads answered at once, bit-exact against the model), the
        bound assertions of ``hh_logit_chk`` (no bank written while an item
        of its pass is inside) and ``hh_deq_chk`` (no logit write before the
-       free pulse, every write to its pass's bank, settings first and in the
-       cycle of the credit), and the formal proofs ``hh_logit`` (no bank
+       free pulse, every write to its pass's bank and in the cycle of the
+       credit), and the formal proofs ``hh_logit`` (no bank
        written under its pass, given the write rule) and ``hh_deq_logit``
        (the write rule, on ``hh_deq`` as it ships, given the free pulse
        that ``hh_logit`` proves)

@@ -724,15 +724,8 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     deq_logit_cfg_we |-> (deq_logit_cfg_bank == logit_cfgs[0]));
 
-  // The pass being written is the next to earn its credit. Its settings come once,
-  // no later than its CAP, slopes, positions and credit, and in the credit's cycle.
-  logic logit_cfg_held;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) logit_cfg_held <= 1'b0;
-    else if (deq_q_loaded) logit_cfg_held <= 1'b0;
-    else if (deq_logit_cfg_we) logit_cfg_held <= 1'b1;
-  end
-
+  // The pass being written is the next to earn its credit. Its settings, CAP,
+  // slopes and positions are written in the cycle of its credit.
   wire logit_rows_we = (deq_logit_slope_we != '0) || (deq_logit_qpos_we != '0);
 
   a_logit_cap_bank :
@@ -747,12 +740,9 @@ module hh_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (deq_logit_qpos_we != '0) |-> (deq_logit_qpos_bank == credits[0]));
 
-  a_logit_cfg_once :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_logit_cfg_we |-> !logit_cfg_held);
-
   a_logit_cfg_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (deq_logit_cap_we || logit_rows_we || deq_q_loaded) |-> (logit_cfg_held || deq_logit_cfg_we));
+    (deq_logit_cap_we || logit_rows_we) |-> deq_logit_cfg_we);
 
   a_logit_cfg_credit :
   assert property (@(posedge clk) disable iff (!rst_n) deq_q_loaded == deq_logit_cfg_we);

@@ -182,24 +182,17 @@ module hh_deq_logit_prove #(
 
   reg [2:0] load_count_q;  // credits
   reg [2:0] free_count_q;  // free pulses
-  reg cfg_written_q;  // the pass being written has its settings
 
   always @(posedge clk) begin
     if (!rst_n) begin
       load_count_q  <= 3'd0;
       free_count_q  <= 3'd0;
-      cfg_written_q <= 1'b0;
     end else begin
       if (deq_q_loaded) begin
         load_count_q <= load_count_q + 3'd1;
       end
       if (logit_bank_free) begin
         free_count_q <= free_count_q + 3'd1;
-      end
-      if (deq_q_loaded) begin
-        cfg_written_q <= 1'b0;
-      end else if (deq_logit_cfg_we) begin
-        cfg_written_q <= 1'b1;
       end
     end
   end
@@ -262,9 +255,8 @@ module hh_deq_logit_prove #(
       if (deq_logit_qpos_we != {NUM_ROWS{1'b0}}) assert (deq_logit_qpos_bank == pass_bank);
       // No write or credit before the free pulse of pass n - 2
       if (any_write || deq_q_loaded) assert (held_passes <= 3'd1);
-      // Settings once per pass, ahead of CAP, slopes, positions and the credit
-      if (deq_logit_cfg_we) assert (!cfg_written_q);
-      if (deq_logit_cap_we || rows_we || deq_q_loaded) assert (cfg_written_q || deq_logit_cfg_we);
+      // CAP, slopes and positions only with the settings
+      if (deq_logit_cap_we || rows_we) assert (deq_logit_cfg_we);
       // The bank is written in the cycle of the pass's credit
       assert (deq_q_loaded == deq_logit_cfg_we);
     end
