@@ -90,12 +90,15 @@ A write burst cut by reset cannot be finished by the engine. Software avoids
 it with CTRL.QUIESCE (see below) before a planned reset.
 
 Every port runs on ``clk``. Every input is taken by a register at the pin or
-by the load enable of a slice register, and every output leaves a register.
-The interconnect on each side of a port may take 60 % of the cycle, and must
-hold data for 50 ps past the edge. The engine's ports meet these budgets
-against a neighbour on the same clock distribution whose clock arrives no
-earlier than the engine's earliest clock sink and no later than its latest,
-at each corner.
+by the load enable of a slice register, and every output leaves a register,
+except that the port-mode guard of the K and V ports puts one or two gates
+after the mode registers on ARVALID, RVALID and RREADY. The interconnect may
+take 60 % of the cycle on either side of a port, and data is held for at
+least 50 ps past the clock edge, by the neighbour at the inputs and by
+the engine at the outputs. The layout of the engine at reduced size meets
+these budgets against a neighbour on the same clock distribution whose clock
+arrives no earlier than the engine's earliest clock sink and no later than
+its latest, at each corner.
 
 Registers
 ---------
@@ -234,8 +237,8 @@ DRING_BASE + 64 k. Completion slot k is at CRING_BASE + 32 k.
   CRING_PROD after the entry's write response. It issues the entry of index i
   only while i - CRING_CONS (mod 2^16) is less than 2^n, otherwise it waits.
   Entries in flight count, so the ring never holds more than 2^n entries that
-  software has not released. A CRING_CONS write takes effect from the next
-  cycle.
+  software has not released. A CRING_CONS write takes effect in the cycle in
+  which its BVALID rises.
 - A completion entry is written only after every output and partial-state
   write of its job has been acknowledged, so those writes are visible to a
   reader that has seen the entry.
@@ -334,8 +337,8 @@ merge       GROUP, TOKENS, KV_HEADS, HEAD_DIM, PART_COUNT, PART_FIRST,
             checked.
 =========== ====================================================================
 
-Only the fields named below or in the table as ignored and not checked may
-hold any value. A tree job is a prefill or partition job with TREE_SIZE not
+Only the fields that the table and the paragraphs below call ignored and
+not checked may hold any value. A tree job is a prefill or partition job with TREE_SIZE not
 0. TREE_INDEX is used only by a tree job and is otherwise ignored and not
 checked.
 
@@ -830,7 +833,7 @@ watchdog           no further read or write for the job, completion with
                    WATCHDOG
 ================== ==========================================================
 
-A read is presented in the cycle in which its ARVALID rises, and the 24
+A read is presented in the first cycle in which its ARVALID is high, and the 24
 cycles count from the handshake of the error beat. Cycles in which the port of
 the read holds ARVALID high with ARREADY low are not counted, because a request
 that was queued before the error waits through them. The engine takes
@@ -916,7 +919,7 @@ HEAD written while the engine    safe, the engine sees the old or the new value
 reads descriptors                and fetches up to it
 completion ring full             the engine waits, and the watchdog does not
                                  count
-CONS written while the engine    the write takes effect the next cycle, and the
+CONS written while the engine    the write takes effect as BVALID rises, and the
 writes an entry                  entry in progress is not affected
 two jobs write one address       order not specified, unless the later job is
                                  fenced
