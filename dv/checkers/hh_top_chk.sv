@@ -161,7 +161,7 @@ module hh_top_chk (
   localparam int M_SIZE = 5;
   localparam int CMPL_SPAN_LOG2 = 5;  // 32-byte entries
   localparam int LIVE_COUNT_W = 16;
-  localparam int CONS_LAG = 4;  // cycles from a CONS handshake to the engine, at most
+  localparam int IRQ_DELAY = 2;  // cycles from a completion's B handshake to its causes
 
   // ENGINE RESET STATE
   // The engine leaves reset on the second rising edge after rst_n rises and then
@@ -360,10 +360,15 @@ module hh_top_chk (
   logic [ADDR_W-1:0] cring_base;
   logic [31:0] cring_log2;
   logic [15:0] dring_head;
-  logic [15:0] cring_cons;
-  logic [15:0] cons_seen[CONS_LAG];  // as the room check reads it, newest first
+  logic [15:0] cring_cons;  // as the engine holds it from the next cycle on
   logic [31:0] irq_enable;
   bit irq_enable_pending;  // an IRQ_ENABLE write is accepted but not yet answered
+  bit lite_b_waiting;  // the oldest unanswered write, as of the last edge
+  logic [AXL_ADDR_W-1:0] lite_b_offset;
+  logic [AXL_DATA_W-1:0] lite_b_value;
+  bit lite_b_shown;  // its BVALID is already up
+  logic [31:0] irq_enable_q;
+  bit irq_enable_pending_q;
 
   always @(posedge clk or negedge rst_n) begin
     logic [AXL_ADDR_W-1:0] offset;
@@ -383,6 +388,12 @@ module hh_top_chk (
       cring_cons = '0;
       irq_enable = '0;
       irq_enable_pending = 1'b0;
+      lite_b_waiting <= 1'b0;
+      lite_b_offset <= '0;
+      lite_b_value <= '0;
+      lite_b_shown <= 1'b0;
+      irq_enable_q <= '0;
+      irq_enable_pending_q <= 1'b0;
     end else begin
       if (axl_bvalid && axl_bready && lite_b_addr.size() > 0) begin
         offset = lite_b_addr.pop_front();
@@ -411,22 +422,33 @@ module hh_top_chk (
         lite_b_addr.push_back(offset);
         lite_b_data.push_back(value);
         if (offset == REG_DRING_HEAD) dring_head = value[15:0];
-        if (offset == REG_CRING_CONS) cring_cons = value[15:0];
       end
       irq_enable_pending = (REG_IRQ_ENABLE inside {lite_addr, lite_b_addr});
+
+      // The other blocks read the shadow through these flops, so that no two blocks
+      // race on one edge. A response cannot rise in the cycle of its own W handshake,
+      // so the oldest unanswered write as of the last edge is the one whose BVALID
+      // rises now.
+      lite_b_waiting <= lite_b_addr.size() > 0;
+      lite_b_offset <= lite_b_addr.size() > 0 ? lite_b_addr[0] : '0;
+      lite_b_value <= lite_b_data.size() > 0 ? lite_b_data[0] : '0;
+      lite_b_shown <= axl_bvalid && !axl_bready;
+      irq_enable_q <= irq_enable;
+      irq_enable_pending_q <= irq_enable_pending;
     end
   end
 
-  // A CONS write reaches the engine a few cycles after its handshake, so the room
-  // check takes every value the shadow held over the last CONS_LAG cycles. Reading
-  // it through flops also keeps the two blocks from racing on the same edge.
+  // WRITE EFFECT
+  // CRING_CONS and the clear of IRQ_STATUS take effect in the cycle in which the
+  // write's BVALID rises.
+  wire lite_b_rise = axl_bvalid && !lite_b_shown && lite_b_waiting;
+  wire cons_lands = lite_b_rise && lite_b_offset == REG_CRING_CONS;
+  wire irq_clear_lands = lite_b_rise && lite_b_offset == REG_IRQ_STATUS;
+  wire [15:0] cons_now = cons_lands ? lite_b_value[15:0] : cring_cons;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      foreach (cons_seen[i]) cons_seen[i] <= '0;
-    end else begin
-      cons_seen[0] <= cring_cons;
-      for (int i = 1; i < CONS_LAG; i++) cons_seen[i] <= cons_seen[i-1];
-    end
+    if (!rst_n) cring_cons <= '0;
+    else cring_cons <= cons_now;
   end
 
   // INTERRUPT
@@ -474,8 +496,11 @@ module hh_top_chk (
   // submitted, and finds room in the ring. The engine may issue entry n at any time
   // after the write response of entry n - 4, because at most four jobs are in flight,
   // and software may write CRING_CONS anywhere meanwhile. The entry therefore needs a
-  // free slot under some CONS value seen since that response, not under the value at
-  // its handshake.
+  // free slot under some CONS value in force since that response, not under the value
+  // at its handshake.
+  // Once a slot was free the flag stays set, so an entry issued after CONS was rewound
+  // still passes. The ports give no bound on the cycles from the engine's room test
+  // to AWVALID, so an AW after the rewind cannot be told from one decided before it.
   bit aw_is_cmpl[$];
   logic [ADDR_W-1:0] aw_cmpl_addr[$];
   logic [M_DATA_W-1:0] w_first[$];
@@ -487,6 +512,8 @@ module hh_top_chk (
   bit cmpl_seen;  // an entry was checked at the last edge
   logic [7:0] cmpl_code;  // its code and sub-code
   logic [7:0] cmpl_subcode;
+  bit cmpl_error[$];  // error bits of the entries awaiting their response
+  logic [2:0] cmpl_cause;  // CWERR, JOB_ERR and CMPL raised by the response at the last edge
 
   function automatic bit in_cring(logic [ADDR_W-1:0] addr);
     longint unsigned low = longint'(cring_base);
@@ -516,6 +543,7 @@ module hh_top_chk (
             (subcode == MAL_NONE || code == ERR_DESC_MALFORMED) &&
             (code != ERR_DESC_MALFORMED || (subcode >= MAL_OPCODE && subcode <= MAL_LOGIT_RANGE)))
     else $error("completion %0d has bad fields: %h", cmpl_count, entry[63:0]);
+    cmpl_error.push_back(entry[C_ERROR_BIT]);
     cmpl_seen = 1'b1;
     cmpl_code = code;
     cmpl_subcode = subcode;
@@ -534,19 +562,27 @@ module hh_top_chk (
       cmpl_answered = '0;
       room_seen = '{default: 1'b0};
       cmpl_seen = 1'b0;
+      cmpl_error.delete();
+      cmpl_cause <= '0;
       cmpl_code = '0;
       cmpl_subcode = '0;
     end else begin
       cmpl_seen = 1'b0;
-      if (axm_bvalid && axm_bready && axm_bid == M_ID_CMD && live && !quiet) cmpl_answered++;
+      cmpl_cause <= '0;
+      if (axm_bvalid && axm_bready && axm_bid == M_ID_CMD && live && !quiet) begin
+        cmpl_answered++;
+        a_cmpl_response :
+        assert (cmpl_error.size() > 0)
+        else $error("completion response with no entry written");
+        if (cmpl_error.size() > 0) begin
+          cmpl_cause <= {axm_bresp[1], cmpl_error.pop_front(), 1'b1};
+        end
+      end
       for (int k = 0; k < 4; k++) begin
         index = cmpl_issued + 16'(k);
-        if (16'(index - cmpl_answered) < 16'd4) begin
-          foreach (cons_seen[i]) begin
-            if (17'(16'(index - cons_seen[i])) < (17'd1 << cring_log2))
-              room_seen[index[1:0]] = 1'b1;
-          end
-        end
+        if (16'(index - cmpl_answered) < 16'd4 &&
+            17'(16'(index - cons_now)) < (17'd1 << cring_log2))
+          room_seen[index[1:0]] = 1'b1;
       end
       if (axm_awvalid && axm_awready) begin
         aw_is_cmpl.push_back(in_cring(axm_awaddr));
@@ -574,7 +610,99 @@ module hh_top_chk (
     end
   end
 
+  // INTERRUPT TIMING
+  // CMPL, JOB_ERR and CWERR are set IRQ_DELAY cycles after the completion's B
+  // handshake, and a write of one clears them in the cycle its BVALID rises. A cause
+  // set in that same cycle stays. IDLE has no port timing, so with IDLE enabled irq
+  // is only required to be high.
+  logic [IRQ_BITS-1:0] irq_model;  // IRQ_STATUS in the current cycle
+  logic [2:0] cause_pipe[IRQ_DELAY-1];
+  bit irq_clear_met;  // a clear met the set of the same cause
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [IRQ_BITS-1:0] cleared;
+    logic [IRQ_BITS-1:0] shown;
+    if (!rst_n) begin
+      irq_model = '0;
+      cause_pipe = '{default: '0};
+      irq_clear_met = 1'b0;
+    end else begin
+      cleared = irq_clear_lands ? lite_b_value[IRQ_BITS-1:0] : '0;
+      irq_clear_met = (cleared & IRQ_BITS'(cause_pipe[IRQ_DELAY-2])) != '0;
+      irq_model = (irq_model & ~cleared) | IRQ_BITS'(cause_pipe[IRQ_DELAY-2]);
+      for (int i = IRQ_DELAY - 2; i > 0; i--) cause_pipe[i] = cause_pipe[i-1];
+      cause_pipe[0] = cmpl_cause;
+      shown = irq_model & irq_enable_q[IRQ_BITS-1:0];
+      if (live && !irq_enable_pending_q) begin
+        a_irq_raised :
+        assert (shown == '0 || irq)
+        else $error("irq low with IRQ_STATUS %b and IRQ_ENABLE %b", irq_model, irq_enable_q);
+        a_irq_cleared :
+        assert (shown != '0 || irq_enable_q[IRQ_BITS-1] || !irq)
+        else $error("irq high with IRQ_STATUS %b and IRQ_ENABLE %b", irq_model, irq_enable_q);
+      end
+    end
+  end
+
+  // OUTSTANDING COUNTS
+  // A read of OUTST_K, OUTST_V or OUTST_M returns the counts after every handshake
+  // before its own AR handshake. Responses in the quiet interval belong to bursts
+  // issued before reset and are not counted.
+  logic [31:0] outst_k;
+  logic [31:0] outst_v;
+  logic [15:0] outst_m_rd;
+  logic [15:0] outst_m_wr;
+  logic [AXL_ADDR_W-1:0] lite_r_addr[$];
+  logic [31:0] lite_r_expect[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [AXL_ADDR_W-1:0] offset;
+    logic [31:0] expected;
+    if (!rst_n) begin
+      outst_k = '0;
+      outst_v = '0;
+      outst_m_rd = '0;
+      outst_m_wr = '0;
+      lite_r_addr.delete();
+      lite_r_expect.delete();
+    end else begin
+      if (axl_rvalid && axl_rready && lite_r_addr.size() > 0) begin
+        offset   = lite_r_addr.pop_front();
+        expected = lite_r_expect.pop_front();
+        if (offset inside {REG_OUTST_K, REG_OUTST_V, REG_OUTST_M}) begin
+          a_outst_read :
+          assert (axl_rdata == expected)
+          else $error("register %h read %h, expected %h", offset, axl_rdata, expected);
+        end
+      end
+
+      if (axl_arvalid && axl_arready) begin
+        lite_r_addr.push_back(axl_araddr);
+        case (axl_araddr)
+          REG_OUTST_K: lite_r_expect.push_back(outst_k);
+          REG_OUTST_V: lite_r_expect.push_back(outst_v);
+          REG_OUTST_M: lite_r_expect.push_back({outst_m_wr, outst_m_rd});
+          default: lite_r_expect.push_back('0);
+        endcase
+      end
+
+      if (live && !quiet) begin
+        if (axk_arvalid && axk_arready) outst_k++;
+        if (axk_rvalid && axk_rready && axk_rlast) outst_k--;
+        if (axv_arvalid && axv_arready) outst_v++;
+        if (axv_rvalid && axv_rready && axv_rlast) outst_v--;
+        if (axm_arvalid && axm_arready) outst_m_rd++;
+        if (axm_rvalid && axm_rready && axm_rlast) outst_m_rd--;
+        if (axm_awvalid && axm_awready) outst_m_wr++;
+        if (axm_bvalid && axm_bready) outst_m_wr--;
+      end
+    end
+  end
+
   // COVER POINTS
+  c_irq_clear_met :
+  cover property (@(posedge clk) irq_clear_met);
+
   c_cring_full :
   cover property (@(posedge clk)
       live && cring_log2 != 0 && (cmpl_issued - cring_cons) == (16'd1 << cring_log2));
