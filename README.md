@@ -122,6 +122,7 @@ These run outside CI. The tools each step uses are listed in
 | decode, stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys, latency 200 to 400, reordering | 0.90 keys per cycle | 0.917 | `make test` (`perf_stream`, seed 30) |
 | decode, one job over 8 KV heads | 0.90 | 0.931 | `make test` (`perf_heads`, seed 15) |
 | decode, lone single-KV-head job | reported | 0.766 | `make test` (`perf_lone`, seed 29) |
+| decode stream of `perf_stream`, with the memory opening every due read burst before any gets its second beat | reported | 0.694 | `make test` (`perf_stream_switch`, seed 30) |
 | decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.922 | `make test` (`perf_tok_stream`, seed 46) |
 | decode with per-token scales, one job over 8 KV heads | 0.90 | 0.924 | `make test` (`perf_tok_heads`, seed 47) |
 | decode with per-token scales, d = 256, FP8, 64-token pages, stream | 0.45 | 0.457 | `make test` (`perf_tok_d256`, seed 48) |
@@ -162,12 +163,12 @@ These run outside CI. The tools each step uses are listed in
 | accuracy of soft cap, the review's SC-1 case inside the restated domain, and under the old condition | as above inside, reported outside | 1.15e-4 inside, 1.13e-2 outside | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 3.0e-3 | `make accuracy` |
 | fault recovery, from a faulting job's completion to the next job's, where the next job is a short one queued with it (at most 300 keys over one or two KV heads, no merge) | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`, `logit_read_errors`, `logit_late_errors`) |
-| line and branch coverage from a random initial state, and the 198 cover points | 90 % | 99.7 % lines, 99.4 % branches, 198 points hit | `make coverage` |
+| line and branch coverage from a random initial state, and the 198 cover points | 90 % | 99.8 % lines, 99.5 % branches, 198 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 79 rows: 59 killed, 18 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72, M76 and M83 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| the first seed of every test of the list, with soft cap and ALiBi | no failure | 208 runs passed (125.1 CPU minutes on a loaded machine) | `make test SEEDS_PER_TEST=1` |
-| every test of the list on every listed seed, on the RTL of release 1.3 | no failure | 278 runs passed (100.6 CPU minutes) | `make test` |
-| seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 501, on the RTL of release 1.3 (release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 137 runs passed (40.9 CPU minutes) | `make soak SOAK_SEEDS=501` |
+| the first seed of every test of the list | no failure | 215 runs passed (88.3 CPU minutes) | `make test SEEDS_PER_TEST=1` |
+| every test of the list on every listed seed, on the RTL of release 1.4 | no failure | 336 runs passed (122.7 CPU minutes), and the five runs of the three tests added after it | `make test` |
+| seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 601, on the RTL of release 1.4 (release 1.3: 137 tests on seed 501; release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 164 runs passed (45.5 CPU minutes) | `make soak SOAK_SEEDS=601` |
 
 Keys per cycle count from the first K or V beat to the last completion's
 write response, without RVALID gaps. The throughput figures, and the floors of
@@ -193,17 +194,18 @@ its own.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,645,982 cells (929,411 registers), area 1,040,441 µm², worst setup slack +5 ps (release 1.2: 6,637,176 cells, 0 ps) | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,746,894 cells (944,787 registers), area 1,054,111 µm², worst setup slack +4 ps (release 1.3: 6,645,982 cells, +5 ps) | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
-| `hh_score` flat, 3,000 ps | 990,260 cells, worst setup slack +155 ps (release 1.2: 988,417 cells, +108 ps) | `make synth` |
-| `hh_rope` flat, 3,000 ps | 543,527 cells, worst setup slack +43 ps | `make synth` |
+| `hh_score` flat, 3,000 ps | 991,419 cells, worst setup slack +191 ps (release 1.3: 990,260 cells, +155 ps) | `make synth` |
+| `hh_rope` flat, 3,000 ps | 544,216 cells, worst setup slack +19 ps (release 1.3: 543,527 cells, +43 ps) | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 76 SRAM macros, 1,030,474 standard cells): nets routed, router DRC | 0 unrouted, 0 violations (release 1.2: 72 macros, 1,011,749 cells) | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +64.8 ps / +533.6 ps (release 1.2: +41.5 / +446.1 ps) | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +72.3 ps / +13.7 ps (release 1.2: +49.2 / +5.8 ps) | `make pnr` |
+| layout at 1 × 32 (whole engine, 76 SRAM macros, 1,057,447 standard cells): nets routed, router DRC | 0 unrouted, 0 violations (release 1.3: 1,030,474 cells) | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +113.6 ps / +662.6 ps (release 1.3: +64.8 / +533.6 ps) | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +66.3 ps / +7.3 ps (release 1.3: +72.3 / +13.7 ps) | `make pnr` |
+| layout at 1 × 32: the ports alone, against neighbours clocked from the earliest to the latest clock sink of each corner, worst setup / hold | WC: inputs +343.5 / +66.3 ps, outputs +210.8 / +201.9 ps; BC: inputs +735.9 / +22.7 ps, outputs +660.3 / +54.6 ps | `make pnr` (`make pnr-check`) |
 | routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
-| synthesized netlist against the RTL: the ten units, the reset synchronizer, the 16 lanes of `hh_rope`, the two chunk decoders of `hh_deq` and the top's own logic, each alone | all 30 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
+| synthesized netlist against the RTL: the eleven units, the reset synchronizer, the 16 lanes of `hh_rope`, the two chunk decoders of `hh_deq` and the top's own logic, each alone | all 31 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
 
 The engine is too large to synthesize flat on our machine (a flat run went
 past 15 GB and was stopped by the kernel), so the engine run keeps
@@ -219,28 +221,41 @@ with its two 1,024-bit read ports and reorder buffers, does not shrink with
 the parameters, and 32 lanes is the smallest size at which synthesis keeps
 every reorder-buffer macro. Laying out units alone would need port budgets
 that the design does not define. The layout's port budgets are the same as
-those of synthesis, but they are referenced to the clock as it reaches the
-registers (a virtual clock with 450 ps of source latency), and hold keeps 50
-ps of uncertainty where setup keeps 100 ps. Hold is repaired after clock tree
-synthesis, after global routing and, by a hook of ours, once more on the
-extracted wires after detailed routing. The layout's synthesis keeps the
-borders of the units, and of the pair rotators inside `hh_rope`, so that
-each unit's netlist is proved equal to its RTL alone, and the routed netlist
-is proved equal to that synthesized netlist.
+those of synthesis. Once the clock tree is built, each port is timed at each
+corner against a neighbour on the same clock distribution, clocked as early
+as the engine's earliest clock sink or as late as its latest, whichever is
+worse for the check, and the report check times the ports on their own in
+that way. Hold keeps 50 ps of uncertainty where setup keeps 100 ps. Hold is
+repaired after clock tree synthesis, after global routing and, by a hook of
+ours, once more on the extracted wires after detailed routing. The layout's
+synthesis keeps the borders of the units, of the pair rotators inside
+`hh_rope` and of the chunk decoders inside `hh_deq`, so that each one's
+netlist is proved equal to its RTL alone, and the routed netlist is proved
+equal to that synthesized netlist. The proofs fail when a unit has no proof
+of its own.
 `syn/pnr/README.rst` gives the reasons and the figures.
 
 ## Known issues
 
-- The layout's margins are thin and its hold repair is heavy. WC setup is
-  met by 64.8 ps, inside an output lane's multiply-add. The path from the
-  input `axm_wready` through the load enable of the M port's W slice met it
-  by 41.5 ps in release 1.2 and by 12.2 ps in an earlier layout of the FP4
-  RTL, and by 1.1 ps on the like path of `axm_awready` before the RoPE lanes
-  were kept, so placements move these paths by tens of picoseconds. BC hold
-  is met by 13.7 ps. The clock tree's skew is 178.4 ps at WC, and hold takes
-  229,828 buffers in four repairs, about a fifth of the standard cells. The
-  repair after clock tree synthesis stops at its buffer limit, and the later
-  repairs finish the work (`syn/pnr/README.rst`).
+- The layout's hold margin is thin and its hold repair is heavy. BC hold is
+  met by 7.3 ps, on a path into a reorder-buffer macro, and the inputs meet
+  BC hold by 22.7 ps. WC setup is met by 113.6 ps, inside an output lane's
+  multiply-add. Under the former port constraints the path from the input
+  `axm_wready` through the load enable of the M port's W slice met it by
+  41.5 ps in release 1.2 and by 12.2 ps in an earlier layout of the FP4 RTL,
+  so placements move such paths by tens of picoseconds. The clock tree's
+  skew is 173.2 ps at WC, and hold takes 234,088 buffers in four repairs,
+  about a fifth of the standard cells. The repair after clock tree synthesis
+  stops at its buffer limit, and the later repairs finish the work
+  (`syn/pnr/README.rst`).
+- The layout times the ports against the tree's earliest and latest clock
+  sinks, and the SRAM macros' clock pins are among the sinks, so at both
+  corners the earliest sink is a scale-ring macro. That is more than a
+  neighbour built of flops needs. The flow's constraints take the two sinks
+  after clock tree synthesis, and only the hold repair on the routed wires
+  and the sign-off report take them again from the routed tree, so the
+  setup repair after global routing works on the sinks of the unrouted
+  tree. The report check's port figures do not depend on that choice.
 - The K and V ports keep a port-mode gate in front of their registers
   (`hh_rd_guard`): ARVALID and RVALID are masked until the port is live and
   RREADY is held high in the quiet interval, one or two gates after the mode
@@ -268,10 +283,10 @@ is proved equal to that synthesized netlist.
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps with 5 ps to
-  spare, on a path from `hh_rope`'s pass register into the first stage of a
-  pair rotator. The run of release 1.2 met it by 0 ps, and an earlier run of
-  the FP4 RTL by 1 ps on a path in the output lane's multiply-add.
+- Synthesis margins are thin. The engine run meets 3,000 ps with 4 ps to
+  spare, on a path in the output lane's multiply-add. The run of release 1.3
+  met it by 5 ps on a path from `hh_rope`'s pass register into the first
+  stage of a pair rotator, and the run of release 1.2 by 0 ps.
   Equivalent builds have moved by up to 60 ps. At the default effort
   the engine missed by 12 ps on a path in the merge unit's multiply-add after
   the tree-mask work, so the engine is synthesized at a higher effort
@@ -309,21 +324,22 @@ is proved equal to that synthesized netlist.
   burst's slots only after the gate has reached them, so a fast K beat cannot
   overtake the gate. Its goal is a total over four latency drops (at least 24
   K and 24 V returns), not a minimum per drop.
-- In the gate-level runs, 8,024 register bits that synthesis turned into
+- In the gate-level runs, 8,072 register bits that synthesis turned into
   constants start known rather than at X (2,901 before the RoPE work).
-- CI misses its aim of half an hour. On eight cores, loaded by other work
-  for half the run, it took 52 minutes and 230 minutes of CPU time (CI
-  below), so even a quiet eight-core machine needs more than half an hour,
-  and a two-core machine would need close to CI's limit of 120 minutes (145
-  CPU minutes took 74 minutes there for release 1.3). Most of it is `make
-  test` (124 minutes of CPU time, doubled by the logit tests), the mutant
-  runs (31) and `make coverage` (25). No test was dropped.
+- CI meets its aim of half an hour on a quiet eight-core machine (25.3
+  minutes, CI below) but not on two cores: its 157 minutes of CPU time would
+  take well over an hour there (145 CPU minutes took 74 minutes for release
+  1.3), inside CI's limit of 120 minutes but with little room. Most of it is
+  `make test` (88 minutes of CPU time) and the mutant runs (24). No test
+  was dropped.
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
   `rtl/common`). A generator that comes to read a file elsewhere needs its
   folder added to the key, or a stale case could be copied.
-- Coverage runs a subset of the test list. The whole list was last measured
-  from the zero state, on an earlier build.
+- Coverage runs a subset of the test list, picked from a run of the whole
+  list from a random initial state on the build of the soft-cap and ALiBi
+  work. Tests added since (`ring_cons_early`, `ring_cons_rewind` and the two
+  `overlap_*_mix` tests) are not in the subset.
 - The fault tests that fail a frequency or bitmap burst of a later pass alone
   (`rope_late_errors`, `tree_late_errors`) can show only the completion code
   and the unfaulted jobs, because the interface leaves a faulted job's
@@ -366,9 +382,9 @@ is proved equal to that synthesized netlist.
   read failed. The tie between `SCORE_TREE_LAT` and the stages of
   `hh_score_tree` is checked by an assertion in simulation, not at build time.
 - The search times of the layout's proofs against the RTL move a great deal
-  with the machine's load. The proof of `hh_out` took 113 s in the layout
-  run of release 1.3 and 2,980 s of its 3,600 s budget in that of release
-  1.2, on a machine loaded several times over, so a busier run could end
+  with the machine's load. The proof of `hh_out` took 150 s in the layout
+  run of this tree, 113 s in that of release 1.3 and 2,980 s of its 3,600 s
+  budget in that of release 1.2, on a machine loaded several times over, so a busier run could end
   without an answer. The 16 lanes of `hh_rope` and the reset synchronizer
   have no reset input and are proved from any power-up state.
   No gate-level run rotates keys, and the routed netlist has no gate-level
@@ -393,23 +409,35 @@ is proved equal to that synthesized netlist.
   already reach every line and branch of the unit. Its line and branch
   figures therefore say little about rotation, and the RoPE cover points of
   `hh_cover_chk` carry that part.
-- The throughput floors are held under the testbench's memory model alone.
-  Eight-job decode streams were also run on memory models that the
-  testbench does not keep, and gave 0.906 to 0.911 with each due burst
-  served whole in random order and 0.888 to 0.904 with the beats of all due
-  bursts interleaved, below the 0.90 floor, and about 0.90 with streams of
-  three jobs. These runs are not reproduced by any target of the tree.
+- The throughput floors are held under the testbench's default memory model
+  alone. When the memory opens every due read burst before any gets its
+  second beat (`+rd_switch`), the decode stream of `perf_stream` lands at
+  0.694 to 0.698 keys per cycle on seeds 30 to 32, far below the 0.90
+  floor, and the engine holds RREADY low about 200 times on each read port.
+  The cause has not been traced. The RREADY stalls suggest that the
+  reorder buffers fill with beats of younger bursts while the keys, used in
+  order, wait for the oldest one. Service orders between the two were not
+  measured.
 - The check that a job presents no read more than 24 cycles after its read
   error, the interface's bound, charges neither per-token and block-scale
-  reads, merge jobs nor block-table errors. The longest lag seen is 8 cycles.
-  That a block-table read error stops the job's pages at the erroring beat is
-  not checked by the testbench.
+  reads nor merge jobs. The longest lag seen is 8 cycles. A block-table read
+  error has no bound in cycles: the job may go on reading the pages of the
+  entries before the erroring beat, as it does before an entry out of the
+  pool. The testbench holds it to that rule, but only on the job's first
+  read of the erroring beat and only when no other job in flight reads that
+  beat.
 - The interface gives no row for a block-table, K/V page, per-token scale or
   block-scale read that meets an output or partial-state write of its own
   job or of a later job, nor for a merge job's partial-state read that meets
-  a later job's write. The tests of reads that meet writes whose order is free accept
-  every mix of old and new beats, but the runs so far met each read region in
-  one order only, never a mix.
+  a later job's write. Of the reads whose order is free, only two-beat
+  frequency reads are made to mix: `overlap_passes_mix` and
+  `overlap_earlier_mix` have the memory model split one such read, one for
+  each free row, so that its first beat is old and its second new, and
+  memory must match that mix's outcome. The races over a single query,
+  scale-table or bitmap beat cannot mix within a burst, and no burst returns
+  a new beat before an old one, because the memory model applies a write
+  burst whole. K and V read beats are 128 bytes while writes are 32-byte
+  beats, so a mix inside a K or V beat is not excluded by the interface.
 - The read-out of `hh_out` now wins the merge unit's row-buffer banks over the
   writer, which shortened the pass switch of `perf_rope_d256` from 193 to 139
   cycles. During a read-out the writer gets only the banks that the intake
@@ -456,32 +484,41 @@ is proved equal to that synthesized netlist.
   positions of a scale-run request in `hh_kvf_plan` and `hh_kvf_scale`, and
   the FP8 exponent offset and subnormal exponent in `hh_deq_elem` and
   `hh_deq_chunk`. The definitions file could hold each once.
-- The coverage run takes 36 runs, each a test and a seed: 21 picked as the
-  cheapest set that reaches every line, branch and cover point of the 43
-  runs they replaced, three FP4 runs picked for the FP4 cover points, and
-  twelve logit runs picked for the logit cover points. The set has no slack
-  and has not been picked again from the whole list since the logit work.
-  It is to be picked again (`cov_report.py --pick`) whenever tests or the
-  RTL change.
-
-- Release 1.4 is not yet named. Soft-capping and ALiBi pass every check of
-  `make ci`, but `make synth` (the whole engine), `make pnr` with its proofs
-  against the RTL (`hh_logit` among them) and `make gate` have not been run
-  on this RTL, and the VERSION register still reads 1.3.
+- The coverage run takes 26 runs, each a test and a seed, picked as the
+  cheapest set that reaches every line, branch and cover point of the whole
+  list. The set has no slack, so it is to be picked again (`cov_report.py
+  --pick`) whenever tests or the RTL change.
 - The design review's SC-1 case under the old domain condition (sc at the
   note's bound, CAP = 100) errs by 1.13e-2 of max abs(V) (`make accuracy`).
   Inside the restated domain, where the conditions on sc apply to sc · CAP,
   it errs by 1.15e-4.
 - The rule that `hh_deq` writes a logit bank only after the bank's free pulse
-  (SC-2) is asserted in every simulation (`hh_deq_chk`) but not proved. The
-  proof of `hh_logit` assumes it, and runs at one row with every operand
-  tied to zero, so it covers the path, the banks and the free pulse, and the
-  arithmetic is checked by the unit bench against the model.
+  (SC-2) is proved on the whole of `hh_deq` (`hh_deq_logit`). The proof of
+  `hh_logit` assumes the rule and proves that each free pulse names a loaded
+  pass not yet freed, which the first proof assumes. Both rest on the gate's
+  rule that a START enters only after its pass's credit, which is asserted
+  in simulation, not proved. The `hh_logit` proof runs at one row with every
+  operand tied to zero, so it covers the path, the banks and the free pulse,
+  and the values written and the arithmetic are checked in simulation only.
 - The SC-2 tests answer the logit-record reads at once, so that a freed bank
   is reused as soon as it can be, but only the cover points and the bound
   checkers show that the hazard window is reached. The cover points of the
-  distances and of the bank changes rebuild the bank from the ports, on the
-  assumption that `hh_deq` writes the settings of every pass.
+  distances and of the bank changes rebuild the bank from the ports, which
+  holds because `hh_deq` writes the settings of a pass exactly once, in the
+  cycle of its credit (proved by `hh_deq_logit`).
+- The top-level check of completion-ring room (`a_cmpl_room`) accepts an
+  entry whose slot was free under any CRING_CONS value in force since the
+  response of the entry four before it, so an entry written after CONS was
+  rewound still passes it. The ports give no bound on the cycles from the
+  engine's room test to AWVALID. The room is checked at the entry's issue
+  inside the command unit (`a_slot_released`, and the `hh_cmd_cmpl` proof).
+- The testbench does not check the per-head scale-table reads (one 32-byte
+  beat per pass with keys, once, on ID 2), the watchdog's first charged
+  cycle, or K_READ for K and V error beats taken in the same cycle. No test
+  reads OUTST_K, OUTST_V or OUTST_M in a cycle next to a port handshake,
+  clears an IRQ_STATUS cause in the cycle it is set, or issues a completion
+  entry in the first cycle that a CRING_CONS write makes room, so the checks
+  of these cycles are not exercised.
 - `hh_deq_logit` registers the bank write's data, about 480 flops, although
   registering the enables and the slot index alone would write the same
   values a cycle later.
@@ -507,28 +544,25 @@ is proved equal to that synthesized netlist.
 
 ## Release
 
-The tree after release 1.3 adds logit soft-capping and ALiBi bias, the fourth
-item of the later work, with its specification, model, RTL, tests, cover
-points, mutant rows and formal proof, and passes `make ci`. It becomes release
-1.4 once synthesis, layout and the gate-level runs have been run on it (see
-the known issues). The backward pass is not built.
+Release 1.4 is the tree of the commit that names it (tagged `v1.4`). It adds
+logit soft-capping and ALiBi bias, the fourth item of the later work, to
+every feature of release 1.3 (block-scaled FP4 caches), release 1.2 (rotary
+position embedding on key load), release 1.1 (tree masks for speculative
+decoding) and release 1.0. Every check of the release passes on its RTL.
+Synthesis of the shipped 8 × 128 engine meets 3.0 ns (`make synth`), the
+synthesized netlist leaves reset with its control outputs known and runs a
+decode job bit-exactly (`make gate`), and the layout at 1 × 32 routes every
+net with no router violation and meets setup and hold at WC and BC, with its
+ports timed against the earliest and the latest clock sink of each corner
+(`make pnr`). The routed netlist is proved equal to the synthesized netlist,
+and that netlist to the RTL unit by unit, `hh_logit`, the lanes of `hh_rope`
+and the chunk decoders of `hh_deq` included. The VERSION register reads 1.4
+(0x00010004). No known issue is data corruption or a hang. Of the later
+work, the backward pass is not built.
 
-Release 1.3 is the tree of the commit that names it (tagged `v1.3`). It adds
-block-scaled FP4 key-value caches, the third item of the later work, to every
-feature of release 1.2 (rotary position embedding on key load), release 1.1
-(tree masks for speculative decoding) and release 1.0. Every check of the
-release passes on its RTL. Synthesis of the shipped 8 × 128 engine meets
-3.0 ns (`make synth`), the synthesized netlist leaves reset with its control
-outputs known and runs a decode job bit-exactly (`make gate`), and the layout
-at 1 × 32, with the eight SRAM macros of the scale rings, routes every net
-with no router violation and meets setup and hold at WC and BC (`make pnr`).
-The routed netlist is proved equal to the synthesized netlist, and that
-netlist to the RTL unit by unit, the lanes of `hh_rope` and the chunk
-decoders of `hh_deq` included. The VERSION register reads 1.3 (0x00010003).
-No known issue is data corruption or a hang. Of the later work, soft-capping
-and ALiBi, and the backward pass are not built.
-
-Release 1.2 (tagged `v1.2`) added rotary position embedding to release 1.1.
+Release 1.3 (tagged `v1.3`) added block-scaled FP4 key-value caches to
+release 1.2, and release 1.2 (tagged `v1.2`) added rotary position embedding
+to release 1.1.
 
 ## CI
 
@@ -549,28 +583,28 @@ and the runs whose cases are written by the model share those cases through a
 store keyed on the generator's inputs, so coverage and the mutants copy the
 cases that `make test` wrote. The longest runs start first. The coverage
 build compiles its evaluation code at -Og, which takes 40 % less compile CPU
-than -O1 for runs a fifth longer, and `make coverage` runs the 36 test and
+than -O1 for runs a fifth longer, and `make coverage` runs the 26 test and
 seed runs of `dv/coverage/README.rst`. `make formal` runs each task of a
 proof file on its own, longest first.
 
-In a clean clone with an empty HOME, `.ci/run` passed on this tree in 52.3
-minutes of wall time and 230 minutes of CPU time on the eight-core machine of
-our development, which for its first half also ran a coverage run of the
-whole test list on four cores (the installs were already in the package
-cache).
+In a clean clone with an empty HOME, `.ci/run` passed on this tree in 25.3
+minutes of wall time and 157 minutes of CPU time on the eight-core machine of
+our development, with no other heavy work on it (the apt packages were
+already installed).
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 4.7 minutes | 2.0 minutes |
-| `make test` (208 runs) | 28.5 minutes | 123.7 minutes |
-| `make accuracy` | 3.4 minutes | 14.3 minutes |
-| coverage build, in the background | 7.0 minutes | 7.6 minutes |
-| `make coverage` (36 runs) | 7.4 minutes | 25.2 minutes |
-| `make formal`, in the background | 32.4 minutes | 26.8 minutes |
-| `make mutants` (79 rows) | 8.3 minutes | 30.6 minutes |
+| `make lint`, `make elab`, `make test-model` | 2.3 minutes | 1.7 minutes |
+| `make test` (215 runs) | 13.4 minutes | 88.3 minutes |
+| `make accuracy` | 2.0 minutes | 9.3 minutes |
+| coverage build, in the background | 3.5 minutes | 6.0 minutes |
+| `make coverage` (26 runs) | 1.8 minutes | 8.0 minutes |
+| `make formal`, in the background | 15.7 minutes | 19.5 minutes |
+| `make mutants` (79 rows) | 5.8 minutes | 24.2 minutes |
 
 The soft-cap and ALiBi work nearly doubled the CPU time of `make test` (62.9
 minutes for release 1.3) with 45 test rows, among them eight throughput runs,
 the three prefills taking about five minutes of CPU time each. Release 1.3
 took 25.4 minutes and 130 minutes of CPU time, pinned to six cores, and 74.2
-minutes and 145 minutes of CPU time pinned to two.
+minutes and 145 minutes of CPU time pinned to two. A two-core machine has
+not been tried on this tree.
