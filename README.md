@@ -410,14 +410,21 @@ of its own.
   figures therefore say little about rotation, and the RoPE cover points of
   `hh_cover_chk` carry that part.
 - The throughput floors are held under the testbench's default memory model
-  alone. When the memory opens every due read burst before any gets its
-  second beat (`+rd_switch`), the decode stream of `perf_stream` lands at
-  0.694 to 0.698 keys per cycle on seeds 30 to 32, far below the 0.90
-  floor, and the engine holds RREADY low about 200 times on each read port.
-  The cause has not been traced. The RREADY stalls suggest that the
-  reorder buffers fill with beats of younger bursts while the keys, used in
-  order, wait for the oldest one. Service orders between the two were not
-  measured.
+  alone, which serves roughly the oldest due burst first. When the memory
+  shares its beats evenly among all due bursts (`+rd_switch`), the decode
+  stream of `perf_stream` lands at 0.694 to 0.698 keys per cycle on seeds 30
+  to 32, far below the 0.90 floor. The gate reads keys in order, and each
+  burst holds its reorder-buffer slots from its issue until its keys are
+  read, so the oldest burst completes only after about the whole buffer has
+  arrived. Throughput then follows R / (L + R), with R the 512 beats of the
+  buffer and L the mean latency, instead of min(1, R / L). The interface
+  does not yet state the return order that the throughput targets assume.
+  Bursts that share an ID and return in order within it, a larger buffer
+  with more IDs, or keys taken out of order across pages would each recover
+  part of the loss, at the cost of an interface change, area or the
+  bit-exact order of the accumulation. RREADY drops about 200 times on each
+  port in that run, because beats that meet a bank conflict wait in the
+  six-entry write queue, which costs about 0.4 % of the cycles.
 - The check that a job presents no read more than 24 cycles after its read
   error, the interface's bound, charges neither per-token and block-scale
   reads nor merge jobs. The longest lag seen is 8 cycles. A block-table read
