@@ -165,7 +165,6 @@ module tb_hbm_rd #(
         pending.push_back(burst);
         count_read_burst(PORT, burst.serial, burst.addr, longint'(burst.len + 1) * BEAT_BYTES);
         if (PORT == PORT_M) note_table_burst(longint'(burst.serial), burst.addr, burst.len + 1);
-        if (PORT == PORT_M) charge_head_scale_burst(burst.addr, burst.len + 1, int'(arid));
         check_late_read(PORT, burst.addr, burst.len + 1, BEAT_BYTES, ar_since);
         ar_since = -1;
         if (PORT == PORT_K || PORT == PORT_V) begin

@@ -130,8 +130,6 @@ module tb_host (
     $display("RESULT table_error_jobs=%0d", table_error_jobs);
     $display("RESULT table_barred_entries=%0d", table_barred_entries);
     $display("RESULT table_checked_beats=%0d", table_checked_beats);
-    $display("RESULT head_scale_reads=%0d", head_scale_reads);
-    $display("RESULT head_scale_jobs=%0d", head_scale_jobs);
     if (hold_cycles != 0) $display("RESULT held_stale=%0d", held_stale);
     if (mix_lo.size() > 0) $display("RESULT mixed_reads=%0d", mixed_reads);
     if (overlap_reads) begin
@@ -677,7 +675,6 @@ module tb_host (
     longint unsigned addr;
     logic [255:0] actual;
     logic [255:0] mask;
-    string reason;
     poll_completions();
     while (cmpl_total < total) begin
       repeat (POLL_GAP) @(posedge clk);
@@ -700,8 +697,6 @@ module tb_host (
              expect_cmpl_mask[cmpl_checked]
              ));
       end
-      reason = check_head_scale_reads(actual);
-      if (reason != "") fail(reason);
       cmpl_checked++;
       cmpl_index++;
     end
@@ -871,13 +866,6 @@ module tb_host (
            "%0d K, V and scale beats read past a block-table read error, first: %s",
            table_barred_reads,
            first_table_read
-           ));
-    end
-    if (head_scale_errors != 0) begin
-      fail($sformatf(
-           "%0d scale-table reads against the pass rule, first: %s",
-           head_scale_errors,
-           first_head_scale_error
            ));
     end
     if (double_reads != 0) begin

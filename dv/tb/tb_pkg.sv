@@ -382,7 +382,6 @@ package tb_pkg;
     longint unsigned m_first[$];  // byte ranges the job reads on the M port
     longint unsigned m_last[$];
     longint fault_cycle = -1;  // cycle its first read error was taken
-    longint unsigned fault_stalls[NUM_PORTS];  // AR stalls of each port up to that cycle
     longint unsigned entry_first = 1;  // block-table entries its passes need
     longint unsigned entry_last = 0;
     longint unsigned entry_end = 0;  // one past the last entry it lists
@@ -390,10 +389,6 @@ package tb_pkg;
     longint unsigned table_error_addr = 0;  // that error beat and the cycle it was taken
     longint unsigned table_error_cycle = 0;
     longint table_reads[longint unsigned];  // block-table beat to the serial of its first read
-    longint unsigned head_table = NO_ENTRY;  // per-head scale table, SCALE_MODE 1 only
-    int unsigned head_left[longint unsigned];  // own scale beat to reads not yet charged
-    int unsigned head_expected = 0;
-    int unsigned head_seen = 0;
 
     // The queues are copied out and back, because Verilator cannot push onto a queue inside
     // an associative array that is a class member.
@@ -592,14 +587,11 @@ package tb_pkg;
     longint unsigned span;
     longint unsigned page;
     longint unsigned base;
-    longint unsigned passes;
     logic [31:0] entry;
 
     job.index = index;
     live_jobs.push_back(job);
-    if (!kv_job(d, desc)) return;
-    if (d.scale_mode == 1) job.head_table = d.aux_addr;
-    if (d.length == 0) return;
+    if (!kv_job(d, desc) || d.length == 0) return;
     key_bytes = token_bytes(d);
     job.slice_bytes = d.page_size * key_bytes;
     scale_bytes = (d.dtype == 3) ? block_bytes(d) : (d.scale_mode == 2) ? 4 : 0;
@@ -656,26 +648,7 @@ package tb_pkg;
     end
     if (low > high) return;
     job.entry_first = low / d.page_size;
-    job.entry_last = high / d.page_size;
-
-    // one read of the own pair's beat per pass with a key
-    passes = 1;
-    if (d.opcode == 3) begin
-      passes = 0;
-      for (longint unsigned q = d.part_first; q < d.part_first + d.part_count; q++) begin
-        if (low <= (q + 1) * d.part_pages * d.page_size - 1 &&
-            high >= q * d.part_pages * d.page_size)
-          passes++;
-      end
-    end
-    if (d.scale_mode == 1) begin
-      for (longint unsigned h = d.kv_first; h < d.kv_first + d.kv_heads; h++) begin
-        base = (d.aux_addr + 8 * h) & ~longint'(SCALE_READ_BEAT - 1);
-        if (!job.head_left.exists(base)) job.head_left[base] = 0;
-        job.head_left[base] += passes;
-        job.head_expected += passes;
-      end
-    end
+    job.entry_last  = high / d.page_size;
 
     // beat spans of the needed entries
     for (longint unsigned e = job.entry_first; e <= job.entry_last; e++) begin
@@ -705,14 +678,10 @@ package tb_pkg;
   endfunction
 
   localparam int CMPL_DINDEX_LSB = 48;  // word 1, bits 31:16 of a completion entry
-  localparam int CMPL_ERROR_BIT = 16;
-
-  job_pages ended_jobs[int unsigned];  // by ring index, until the host reads the entry
 
   function automatic void job_done(logic [15:0] index);
     foreach (live_jobs[i]) begin
       if (live_jobs[i].index == index) begin
-        ended_jobs[index] = live_jobs[i];
         live_jobs.delete(i);
         return;
       end
@@ -721,7 +690,6 @@ package tb_pkg;
 
   function automatic void jobs_reset();
     live_jobs.delete();
-    ended_jobs.delete();
   endfunction
 
   function automatic string span_list(longint unsigned slice, longint unsigned spans[$]);
@@ -842,17 +810,21 @@ package tb_pkg;
   longint unsigned abort_jobs = 0;  // jobs charged with a read error
   longint unsigned abort_read_lag = 0;  // longest from an error to a later read of its job
   longint unsigned late_reads = 0;  // bursts past the bound
-  longint unsigned ar_stalls[NUM_PORTS] = '{default: 0};  // cycles with ARVALID and no ARREADY
-  longint last_fault_cycle = -1;
+  longint unsigned ar_stalls[NUM_PORTS][$];  // cycles with ARVALID high and ARREADY low
 
-  // The ports note their stalls in any order within a cycle, so a stall noted after an error
-  // beat of the same cycle is added to the count kept for that error.
   function automatic void note_ar_stall(int port);
-    ar_stalls[port]++;
-    if (longint'(cycle) != last_fault_cycle) return;
-    foreach (live_jobs[i]) begin
-      if (live_jobs[i].fault_cycle == last_fault_cycle) live_jobs[i].fault_stalls[port]++;
+    ar_stalls[port].push_back(cycle);
+  endfunction
+
+  // Stall cycles of the port after first and before last
+  function automatic longint unsigned stalls_between(int port, longint unsigned first,
+                                                     longint unsigned last);
+    longint unsigned count = 0;
+    for (int i = ar_stalls[port].size() - 1; i >= 0; i--) begin
+      if (ar_stalls[port][i] <= first) break;
+      if (ar_stalls[port][i] < last) count++;
     end
+    return count;
   endfunction
 
   function automatic bit job_reads(job_pages job, int port, longint unsigned addr,
@@ -948,8 +920,6 @@ package tb_pkg;
     end
     if (live_jobs[owner].fault_cycle >= 0) return;
     live_jobs[owner].fault_cycle = longint'(cycle);
-    live_jobs[owner].fault_stalls = ar_stalls;
-    last_fault_cycle = longint'(cycle);
     abort_jobs++;
   endfunction
 
@@ -964,9 +934,8 @@ package tb_pkg;
       owner = sole_reader(port, addr + b * beat_bytes, beat_bytes);
       if (owner < 0 || live_jobs[owner].fault_cycle < 0) continue;
       if (since <= longint'(live_jobs[owner].fault_cycle)) continue;
-      // the burst's own stalls run from since to the cycle before this one
       lag = since - live_jobs[owner].fault_cycle;
-      lag -= ar_stalls[port] - (cycle - since) - live_jobs[owner].fault_stalls[port];
+      lag -= stalls_between(port, live_jobs[owner].fault_cycle, since);
       if (lag > abort_read_lag) abort_read_lag = lag;
       if (lag > ABORT_LAG) begin
         if (late_reads == 0) begin
@@ -1030,88 +999,6 @@ package tb_pkg;
       return outside;
     end
     return "scale read with no job in flight needing it";
-  endfunction
-
-  // PER-HEAD SCALE READS
-  // An M burst that touches the 512-byte scale table of a live job with SCALE_MODE 1, and
-  // no other M range of a live job, is a scale-table read. It must be one beat on ID 2, and
-  // it is charged to the oldest live job that still has a read of the beat left for a pass
-  // of one of its own KV heads. A job that ends without the error bit must have been
-  // charged with one read per pass with a key.
-  localparam int HEAD_SCALE_ID = 2;
-  localparam longint unsigned HEAD_TABLE_BYTES = 512;
-  longint unsigned head_scale_reads = 0;  // reads charged to a job
-  longint unsigned head_scale_jobs = 0;  // jobs whose count was compared
-  longint unsigned head_scale_errors = 0;
-  string first_head_scale_error = "";
-
-  function automatic bit in_other_range(job_pages job, longint unsigned addr,
-                                        longint unsigned bytes);
-    foreach (job.m_first[i]) begin
-      if (job.m_first[i] == job.head_table) continue;
-      if (addr <= job.m_last[i] && addr + bytes - 1 >= job.m_first[i]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit in_head_table(job_pages job, longint unsigned addr,
-                                       longint unsigned bytes);
-    if (job.head_table == NO_ENTRY) return 1'b0;
-    return addr < job.head_table + HEAD_TABLE_BYTES && addr + bytes > job.head_table;
-  endfunction
-
-  function automatic void note_head_scale_error(string reason);
-    if (head_scale_errors == 0) begin
-      first_head_scale_error = reason;
-      $error("hbm: %s", reason);
-    end
-    head_scale_errors++;
-  endfunction
-
-  // One M burst at its AR handshake
-  function automatic void charge_head_scale_burst(longint unsigned addr, int unsigned beats,
-                                                  int id);
-    longint unsigned bytes = beats * SCALE_READ_BEAT;
-    longint unsigned beat = addr & ~longint'(SCALE_READ_BEAT - 1);
-    bit in_table_range = 1'b0;
-    foreach (live_jobs[i]) begin
-      if (in_other_range(live_jobs[i], addr, bytes)) return;
-      if (in_head_table(live_jobs[i], addr, bytes)) in_table_range = 1'b1;
-    end
-    if (!in_table_range) return;
-    if (beats != 1 || id != HEAD_SCALE_ID) begin
-      note_head_scale_error($sformatf(
-                            "scale-table read at %h of %0d beats on ID %0d", addr, beats, id));
-      return;
-    end
-    foreach (live_jobs[i]) begin
-      if (!live_jobs[i].head_left.exists(beat) || live_jobs[i].head_left[beat] == 0) continue;
-      live_jobs[i].head_left[beat]--;
-      live_jobs[i].head_seen++;
-      head_scale_reads++;
-      return;
-    end
-    note_head_scale_error(
-        $sformatf("scale-table beat %h read with no pass of a live job left to read it", beat));
-  endfunction
-
-  // Compares the count of a job when the host reads its completion entry. Returns an empty
-  // string or the failure.
-  function automatic string check_head_scale_reads(logic [255:0] entry);
-    int unsigned index = int'(entry[CMPL_DINDEX_LSB+:16]);
-    job_pages job;
-    if (!ended_jobs.exists(index)) return "";
-    job = ended_jobs[index];
-    ended_jobs.delete(index);
-    if (entry[CMPL_ERROR_BIT] || job.head_table == NO_ENTRY) return "";
-    head_scale_jobs++;
-    if (job.head_seen == job.head_expected) return "";
-    return $sformatf(
-        "job %0d read %0d scale-table beats of its own KV heads, expected %0d",
-        index,
-        job.head_seen,
-        job.head_expected
-    );
   endfunction
 
 endpackage

@@ -519,14 +519,13 @@ of its own.
   rewound still passes it. The ports give no bound on the cycles from the
   engine's room test to AWVALID. The room is checked at the entry's issue
   inside the command unit (`a_slot_released`, and the `hh_cmd_cmpl` proof).
-- The testbench does not check the watchdog's first charged cycle, or
-  K_READ for K and V error beats taken in the same cycle. It skips a
-  scale-table read whose burst also touches another M range of a job in
-  flight, and it compares the scale-table read count only for jobs that end
-  without an error. No test reads OUTST_K, OUTST_V or OUTST_M in a cycle
-  next to a port handshake, clears an IRQ_STATUS cause in the cycle it is
-  set, or issues a completion entry in the first cycle that a CRING_CONS
-  write makes room, so the checks of these cycles are not exercised.
+- The testbench does not check the per-head scale-table reads (one 32-byte
+  beat per pass with keys, once, on ID 2), the watchdog's first charged
+  cycle, or K_READ for K and V error beats taken in the same cycle. No test
+  reads OUTST_K, OUTST_V or OUTST_M in a cycle next to a port handshake,
+  clears an IRQ_STATUS cause in the cycle it is set, or issues a completion
+  entry in the first cycle that a CRING_CONS write makes room, so the checks
+  of these cycles are not exercised.
 - `hh_deq_logit` registers the bank write's data, about 480 flops, although
   registering the enables and the slot index alone would write the same
   values a cycle later.
