@@ -21,8 +21,6 @@ proc clock_arrival_range {corner} {
     }
     if {[regexp {^\s*(-?[\d.]+)\s+network latency (\S+)$} $line -> latency pin]} {
       lappend range $latency $pin
-    } elseif {[regexp {^\s+(-?[\d.]+) network latency (\S+)$} $line -> latency pin]} {
-      lappend range $latency $pin
     }
   }
   if {[llength $range] != 4} {

@@ -5,28 +5,39 @@ set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 source [file join [file dirname [info script]] port_clock.tcl]
 reference_ports_to_tree $::env(CORNERS)
 
+# Worst slack, total negative slack and negative endpoints of the paths that
+# the options name, {} where none is timed. Slacks come in seconds.
+proc slack_figures {args} {
+  set worst ""
+  set total 0.0
+  set ends [find_timing_paths {*}$args -group_path_count 1000000 -endpoint_path_count 1 \
+    -slack_max 0]
+  foreach end $ends {
+    set total [expr {$total + [$end slack]}]
+  }
+  foreach end [find_timing_paths {*}$args] {
+    set slack [$end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
+    return {}
+  }
+  return [list $worst $total [llength $ends]]
+}
+
 # SLACK BY CORNER
+# Slacks are written in picoseconds.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set worst ""
-    set total 0.0
-    set ends [find_timing_paths -path_delay $delay -corner $corner \
-      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
-    foreach end $ends {
-      set total [expr {$total + [$end slack]}]
-    }
-    foreach end [find_timing_paths -path_delay $delay -corner $corner] {
-      set slack [$end slack]
-      if {$worst eq "" || $slack < $worst} {
-        set worst $slack
-      }
-    }
-    if {$worst eq ""} {
+    set figures [slack_figures -path_delay $delay -corner $corner]
+    if {$figures eq {}} {
       puts $report "$corner $check unconstrained"
     } else {
-      # Slacks come in seconds and are written in picoseconds.
+      lassign $figures worst total count
       puts $report [format "%s %s worst %.1f total %.1f endpoints %d" $corner $check \
-        [expr {$worst * 1e12}] [expr {$total * 1e12}] [llength $ends]]
+        [expr {$worst * 1e12}] [expr {$total * 1e12}] $count]
     }
   }
 }
@@ -41,20 +52,13 @@ foreach corner $::env(CORNERS) {
   foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
     set side [expr {$direction eq "input" ? "-from" : "-to"}]
     foreach {check delay} {setup max hold min} {
-      set ends [find_timing_paths $side $ports -path_delay $delay -corner $corner \
-        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
-      set worst ""
-      foreach end [find_timing_paths $side $ports -path_delay $delay -corner $corner] {
-        set slack [$end slack]
-        if {$worst eq "" || $slack < $worst} {
-          set worst $slack
-        }
-      }
-      if {$worst eq ""} {
+      set figures [slack_figures $side $ports -path_delay $delay -corner $corner]
+      if {$figures eq {}} {
         puts $report "$corner port $direction $check unconstrained"
       } else {
+        lassign $figures worst total count
         puts $report [format "%s port %s %s worst %.1f endpoints %d" $corner $direction $check \
-          [expr {$worst * 1e12}] [llength $ends]]
+          [expr {$worst * 1e12}] $count]
       }
     }
   }
