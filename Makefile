@@ -13,7 +13,7 @@ SEEDS_PER_TEST ?= 0
 
 .PHONY: all ci tools-check lint lint-verilator lint-slang elab test test-model accuracy mutants model synth synth-unit \
   gate gate-reset gate-decode pnr pnr-synth pnr-flow pnr-check pnr-equiv-route pnr-equiv-units pnr-equiv-unit pnr-equiv \
-  soak clean
+  soak perf-pages clean
 
 all: ci
 
@@ -152,6 +152,14 @@ soak:
 	  }' $(SOAK_LIST) dv/tests/tests.txt
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
 	  --tests $(SOAK_BUILD)/tests.txt --build $(SOAK_BUILD) --jobs $(JOBS)
+
+# THROUGHPUT AT THE OTHER PAGE SIZES (outside CI)
+# The throughput rows of the test list at the page sizes that the list does not
+# run them at (dv/tests/perf_pages.txt), each held to its floor. ONLY narrows them.
+perf-pages:
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-run-args "$(SIM_RUN_ARGS)" \
+	  --tests dv/tests/perf_pages.txt --build $(BUILD)/perf_pages --jobs $(JOBS) --only "$(ONLY)" \
+	  --first prefill tree_g8
 
 clean:
 	rm -rf $(BUILD)

@@ -42,6 +42,10 @@ class Sequence:
 class CaseBuilder:
     """Memory image, descriptor ring and expected results of one test case."""
 
+    # Page size that replaces the one of every sequence a scenario adds (the
+    # --page_size option), or 0 to keep the scenario's own
+    forced_page_size = 0
+
     def __init__(self, seed, pool_pages=4096, page_stride=256 * 1024, scale_stride=4096,
                  dring_log2=6, cring_log2=6, data_base=DATA_BASE):
         self.seed = seed
@@ -104,6 +108,7 @@ class CaseBuilder:
         needs no more. keys and values, when given, are float arrays [heads, tokens, d]
         encoded to dtype, from the first stored token.
         """
+        page_size = self.forced_page_size or page_size
         count = -(-length // page_size)
         skipped = first // page_size
         pages = self.alloc_pages(count - skipped) if pages is None else list(pages)
@@ -1402,7 +1407,10 @@ def main(argv=None):
     parser.add_argument("--out", default="build/cases", help="folder of the case folders")
     parser.add_argument("--seed", type=int, help="override the scenario's own seed")
     parser.add_argument("--list", action="store_true", help="list the scenarios")
+    parser.add_argument("--page_size", type=int, choices=(16, 32, 64),
+                        help="page size of every sequence, in place of the scenario's own")
     args = parser.parse_args(argv)
+    CaseBuilder.forced_page_size = args.page_size or 0
     if args.list:
         print("\n".join(SCENARIOS))
         return 0

@@ -84,6 +84,7 @@ class Fp4Case(RopeCase):
         heads - 1. codes, when given, is (K codes, K blocks, V codes, V blocks), each
         [heads, tokens, d] or [heads, tokens, B]. Tokens past the given ones are random."""
         rng = self.rng
+        page_size = self.forced_page_size or page_size
         count = -(-length // page_size)
         pages = self.alloc_pages(count) if pages is None else list(pages)
         bt_addr = self.alloc(max(4 * count, 4), 32)
