@@ -591,7 +591,11 @@ Reorder buffers
 Each K and V port keeps 512 beats (64 KB) in eight banks of four
 ``fakeram7_64x256`` macros, one bank per beat address modulo eight. A burst
 reserves its beats before its AR, and a read and a write that meet on one bank
-give way to the read, with the write held in a small queue. ``hh_kvf`` paces
+give way to the read, with the write held in a small queue. A K or V burst
+holds at most 16 beats (2 KB), so that the 512 beats hold 32 bursts, one per
+ID. The gate reads in key order, so a burst's slots stay reserved until every
+older burst has arrived whole, and a memory that interleaves the beats of its
+due bursts finishes a burst later the more beats it has. ``hh_kvf`` paces
 its bursts at one beat per cycle on average (a 64-beat allowance), because a
 whole buffer issued at once only queues the returns in the memory and delays
 the oldest burst, which the gate waits for. It also hands a slot back to the

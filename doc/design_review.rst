@@ -14,7 +14,9 @@ plan and our interface, architecture and arithmetic notes (RP-1 to RP-3),
 the block-scaled FP4 extension by a reader of the requirements, the plan
 and the same three notes (FP-1 to FP-3), and the soft-cap and ALiBi extension
 by two such readers, one on the budgets and one on data flow, ordering and
-errors (SC-1 to SC-3).
+errors (SC-1 to SC-3). TP-1 was found when the throughput floors were
+measured at 32- and 64-token pages, and its fix was reviewed by a reader of
+the requirements and our notes.
 Each row gives the failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. The status column says whether that
 test exists and passes in the current tree. The known-issues list in the
@@ -164,7 +166,7 @@ README carries every row that is not yet covered.
      - high
      - Per-token scales live in separate K and V arrays indexed by page, head
        and token, read over the M port. Slices stay power-of-two sized and
-       each is one burst.
+       aligned, and each is read in bursts of at most 2 KB (TP-1).
      - ``perf_tok_stream`` and ``perf_tok_heads`` in ``make test``
      - passes (floor 0.90)
    * - R2-2
@@ -212,8 +214,8 @@ README carries every row that is not yet covered.
      - An 8 KB slice cannot be read in one burst, as the interface said, and
        SCALE_STRIDE = 288 put one page's scale run across 4 KB.
      - low
-     - The interface says that slices above 4 KB are read in 4 KB bursts.
-       SCALE_STRIDE is a multiple of 256 (its low bits read as zero), so a scale
+     - The interface says that slices above 2 KB are read in 2 KB bursts
+       (TP-1). SCALE_STRIDE is a multiple of 256 (its low bits read as zero), so a scale
        run never crosses 4 KB.
      - the AXI checkers' 4 KB rule in every test; ``dims`` (32 KB slices)
      - passes
@@ -525,4 +527,18 @@ README carries every row that is not yet covered.
        RoPE and no window, each bit-identical to the causal prefill or to the
        plain partition and merge, and against the model, and three windows
        above 64 against the model alone)
+     - passes
+   * - TP-1
+     - Decode stream at d = 128, FP8, G = 8 with 32- or 64-token pages. Each
+       4 KB slice part was one 32-beat burst, so the 512-beat buffer held 16
+       bursts. The memory interleaves the beats of its due bursts, the oldest
+       burst's last beat comes late, the gate waits for it with the buffer
+       full, and the ports fall idle: 0.89 to 0.90 keys per cycle.
+     - medium
+     - K and V bursts hold at most 16 beats and never cross 2 KB, so the
+       buffer holds 32 bursts, one per ID, and a burst is whole sooner.
+     - ``perf_stream_p32``, ``perf_stream_p64``, ``perf_heads_p32`` and
+       ``perf_heads_p64`` in ``make test``, every other throughput row at 32-
+       and 64-token pages in ``make perf-pages``, and the 2 KB rule of
+       ``hh_kvf_chk`` in every test
      - passes

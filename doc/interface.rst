@@ -46,6 +46,7 @@ response three cycles after the later of AW and W.
 Addresses are 48 bits. Every burst is INCR. K and V bursts have ARSIZE = 7
 (128 bytes) and M bursts ARSIZE = AWSIZE = 5 (32 bytes). No burst crosses a
 4 KB boundary, every burst is aligned to its beat size, and WSTRB is all ones.
+A K or V burst holds at most 16 beats and never crosses a 2 KB boundary.
 
 The engine uses these IDs and limits:
 
@@ -513,15 +514,15 @@ K and V pages
   element bytes into it, elements in order, little-endian. An FP4 token holds
   two elements per byte: element 2 i in bits 3:0 of byte i and element 2 i + 1
   in bits 7:4. An FP4 key is 32, 64 or 128 bytes at d = 64, 128 and 256, so a
-  128-byte beat holds four, two or one keys.
+  128-byte beat holds four, two or one keys. The beats that a pass reads from
+  one slice go out in bursts cut only at 2 KB boundaries.
 
 Per-token scales
   With SCALE_MODE 2 every token of every KV head has one FP32 K scale and one
   FP32 V scale. The K scale of page p, KV head h, token t is at KSCALE_BASE +
   p x SCALE_STRIDE + (h x PS + t) x 4, and the V scale likewise from
   VSCALE_BASE. They are kept apart from the pages so that every page slice is a
-  power of two in size and aligned to it. A slice of up to 4 KB is read in one
-  burst and a larger one in 4 KB bursts. The scale run of one page and KV head
+  power of two in size and aligned to it. The scale run of one page and KV head
   (PS x 4 bytes) never crosses 4 KB, because SCALE_STRIDE is a multiple of 256.
 
 Block scales

@@ -116,18 +116,21 @@ module hh_kvf_chk #(
       kvf_m_arlen
   ));
 
-  // BURST SHAPE: BEAT ALIGNED, NEVER ACROSS 4 KB
+  // BURST SHAPE: BEAT ALIGNED, NEVER ACROSS 4 KB, K AND V BURSTS NEVER ACROSS 2 KB
   function automatic bit inside_4k(logic [47:0] addr, logic [7:0] len, int beat_bytes);
     return ({20'd0, addr[11:0]} + (len + 1) * beat_bytes) <= 4096;
   endfunction
+  function automatic bit inside_2k(logic [47:0] addr, logic [7:0] len);
+    return ({20'd0, addr[10:0]} + (len + 1) * 128) <= 2048;
+  endfunction
 
   a_k_ar_shape :
-  assert property (kvf_k_arvalid |-> kvf_k_araddr[6:0] == 0 && kvf_k_arlen < 32 && inside_4k(
-      kvf_k_araddr, kvf_k_arlen, 128
+  assert property (kvf_k_arvalid |-> kvf_k_araddr[6:0] == 0 && kvf_k_arlen < 16 && inside_2k(
+      kvf_k_araddr, kvf_k_arlen
   ));
   a_v_ar_shape :
-  assert property (kvf_v_arvalid |-> kvf_v_araddr[6:0] == 0 && kvf_v_arlen < 32 && inside_4k(
-      kvf_v_araddr, kvf_v_arlen, 128
+  assert property (kvf_v_arvalid |-> kvf_v_araddr[6:0] == 0 && kvf_v_arlen < 16 && inside_2k(
+      kvf_v_araddr, kvf_v_arlen
   ));
   a_m_ar_shape :
   assert property (kvf_m_arvalid |-> kvf_m_araddr[4:0] == 0 && kvf_m_arlen < 8 && inside_4k(

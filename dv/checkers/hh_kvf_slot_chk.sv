@@ -86,7 +86,7 @@ module hh_kvf_slot_chk #(
   // serials of its last four reservations, and per port counts of the beats
   // that arrived in it and were read from it, all modulo four.
   logic [8:0] burst_rob;
-  logic [4:0] burst_len;
+  logic [KV_BURST_LOG2-1:0] burst_len;
   logic [8:0] free_ptr_q;
   logic [BEATS-1:0] held_q;
   logic [31:0] serial_q;
@@ -99,8 +99,8 @@ module hh_kvf_slot_chk #(
   logic [31:0] skip_serial_q[2];
   logic [31:0] inbox_q[2][BEATS][$];  // serials of beats taken, not yet stored
 
-  assign burst_rob = hh_kvf.burst[15:7];
-  assign burst_len = hh_kvf.burst[6:2];
+  assign burst_rob = hh_kvf.burst[TAG_W+KV_BURST_LOG2+:ROB_ADDR_W];
+  assign burst_len = hh_kvf.burst[TAG_W+:KV_BURST_LOG2];
 
   wire [4:0] rob_free = hh_kvf.rob_free;
   wire reserve = hh_kvf.kburst_push;

@@ -1199,7 +1199,7 @@ def scenario_burst_edge_errors(seed):
         seq = case.add_sequence(40, 16, FP8, 128, heads=1)
         case.submit(case.job(seq, group=4))
 
-    # K and V slices of one burst (16 beats) and of two 4 KB bursts
+    # K and V slices of one burst (16 beats) and of four 2 KB bursts, at the 4 KB boundary
     for number, pool in enumerate((regs.kpool_base, regs.vpool_base)):
         for edge in range(2):
             seq = case.add_sequence(48, 16, FP8, 128, heads=2)

@@ -5,7 +5,7 @@ module hh_kvf_ids_prove (
     input [47:0] pool_base,
     input [ 3:0] abort_vec,
     input        burst_valid,
-    input [63:0] burst,
+    input [62:0] burst,
     input        arready,
     input        rvalid,
     input [ 4:0] rid,
@@ -38,8 +38,8 @@ module hh_kvf_ids_prove (
   // Each beat carries the slot that the ID table names for it on arrival,
   // counting a beat of its ID still in the capture register, so that the
   // lookup a cycle later and the store can be checked against it.
-  wire [4:0] arrival_count = dut.id_count_q[rid] + {4'd0, dut.cap_valid_q && (dut.cap_id_q == rid)};
-  wire [8:0] arrival_slot = dut.id_base_q[rid] + {4'd0, arrival_count};
+  wire [3:0] arrival_count = dut.id_count_q[rid] + {3'd0, dut.cap_valid_q && (dut.cap_id_q == rid)};
+  wire [8:0] arrival_slot = dut.id_base_q[rid] + {5'd0, arrival_count};
 
   hh_kvf_port dut (
       .clk        (clk),

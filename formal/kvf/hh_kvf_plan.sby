@@ -1,3 +1,7 @@
+[tasks]
+reserve
+shape
+
 [options]
 mode prove
 timeout 900
@@ -6,7 +10,8 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -I . hh_fifo.v hh_kvf_mul.v hh_kvf_plan.v hh_kvf_plan_prove.sv --top hh_kvf_plan_prove
+reserve: read_slang -I . hh_fifo.v hh_kvf_mul.v hh_kvf_plan.v hh_kvf_plan_prove.sv --top hh_kvf_plan_prove
+shape: read_slang -DSHAPE -I . hh_fifo.v hh_kvf_mul.v hh_kvf_plan.v hh_kvf_plan_prove.sv --top hh_kvf_plan_prove
 prep -top hh_kvf_plan_prove
 async2sync
 

@@ -47,7 +47,7 @@ module hh_kvf_plan_prove (
   wire kvf_page_ready;
   wire kburst_push;
   wire vburst_push;
-  wire [63:0] burst;
+  wire [62:0] burst;
   wire item_push;
   wire [ITEM_W-1:0] item;
   wire sreq_push;
@@ -80,13 +80,18 @@ module hh_kvf_plan_prove (
       .sring_free_v     (sring_free_v)
   );
 
+  // BURST FIELDS
+  wire [47:0] burst_offset = burst[62:15];
+  wire [ 8:0] burst_rob = burst[14:6];
+  wire [ 3:0] burst_len = burst[5:2];
+
   // LEDGER
   // Slots are reserved from the allocation pointer on and handed back in the
   // same order, so a count and a pointer hold the whole ledger.
-  reg  [8:0] alloc_q;
-  reg  [9:0] used_q;
-  wire [9:0] burst_beats = {5'd0, burst[6:2]} + 10'd1;
-  wire [9:0] added = kburst_push ? burst_beats : 10'd0;
+  reg  [ 8:0] alloc_q;
+  reg  [ 9:0] used_q;
+  wire [ 9:0] burst_beats = {6'd0, burst_len} + 10'd1;
+  wire [ 9:0] added = kburst_push ? burst_beats : 10'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -161,6 +166,21 @@ module hh_kvf_plan_prove (
     end
   end
 
+  // PAGE SIZE OF THE PASS
+  // A page's tokens lie within the page, so its token range is bounded by the
+  // page size of the record popped with its START.
+  reg [PS_W-1:0] pass_ps_q;
+  wire [PAGE_ENTRY_W-1:0] head_page = dut.page;
+  wire head_data = dut.page_valid && (head_page[PG_KIND_LSB+:KIND_W] == KIND_DATA);
+  wire [TOFF_W-1:0] head_tfirst = head_page[PG_TFIRST_LSB+:TOFF_W];
+  wire [TOFF_W-1:0] head_tlast = head_page[PG_TLAST_LSB+:TOFF_W];
+  wire [7:0] page_tokens = 8'd16 << pass_ps_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) pass_ps_q <= PS_16;
+    else if (kvf_rec_pop) pass_ps_q <= seq_kvf_rec[R_PS_LSB+:PS_W];
+  end
+
   // PROPERTIES
   reg started_q;
   initial started_q = 1'b0;
@@ -175,7 +195,7 @@ module hh_kvf_plan_prove (
       assert (kburst_push == vburst_push);
       // a burst is reserved at the allocation pointer and only when it fits
       if (kburst_push) begin
-        assert (burst[15:7] == alloc_q);
+        assert (burst_rob == alloc_q);
         assert (used_q + burst_beats <= BEATS);
       end
       // the gate starts every item where its reservation starts
@@ -200,6 +220,19 @@ module hh_kvf_plan_prove (
       // a page pushes a scale run exactly when its pass reads ring scales (FP4
       // or scale mode 2)
       if (data_item && pass_open_q) assert (sreq_push == pass_ring_q);
+`ifdef SHAPE
+      // records pass the parse checks, and a page covers tokens first to last
+      // of its own page
+      if (kvf_rec_pop) begin
+        assume (seq_kvf_rec[R_HD_LSB+:HD_W] != 2'd3 && seq_kvf_rec[R_PS_LSB+:PS_W] != 2'd3);
+      end
+      if (head_data) assume (head_tfirst <= head_tlast && {2'd0, head_tlast} < page_tokens);
+      // a K/V burst is beat aligned and stays within one 2 KB block
+      if (kburst_push) begin
+        assert (burst_offset[6:0] == 7'd0);
+        assert ({1'b0, burst_offset[10:7]} + {1'b0, burst_len} <= 5'd15);
+      end
+`endif
     end
   end
 

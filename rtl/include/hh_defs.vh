@@ -61,6 +61,7 @@ localparam [M_ID_W-1:0] M_ID_KVF = 3'd4;
 // FRONT END
 localparam PREFETCH_DEPTH = 64;  // checked pages between hh_bt and hh_kvf
 localparam ROB_BEATS = 512;  // reorder-buffer beats per K/V port
+localparam KV_BURST_LOG2 = 4;  // a K/V burst holds at most 16 beats (2 KB)
 localparam SRING_BEATS = 256;  // scale beats per ring, 32 / B tokens of FP4 block scales
 localparam SRING_ADDR_W = 8;
 localparam SRUN_N_W = 5;  // scale beats of a run minus one, up to 32 beats

@@ -78,7 +78,7 @@ module hh_kvf #(
   `include "hh_kvf_cmd.vh"
 
   // LOCAL LAYOUTS
-  localparam BLEN_W = 5;
+  localparam BLEN_W = KV_BURST_LOG2;
   localparam BURST_W = TAG_W + BLEN_W + ROB_ADDR_W + ADDR_W;
   localparam BURST_FIFO_DEPTH = 4;
   localparam ITEM_FIFO_DEPTH = 64;

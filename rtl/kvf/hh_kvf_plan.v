@@ -35,7 +35,7 @@ module hh_kvf_plan #(
   // ROB AND RECORD LAYOUTS
   localparam ROB_CNT_W = ROB_ADDR_W + 1;
   localparam ROB_FREE_W = 5;
-  localparam BLEN_W = 5;
+  localparam BLEN_W = KV_BURST_LOG2;
   localparam BEAT_IDX_W = 8;  // beat within a slice of up to 32 KB
   localparam B_TAG_LSB = 0;
   localparam B_LEN_LSB = B_TAG_LSB + TAG_W;
@@ -381,10 +381,14 @@ module hh_kvf_plan #(
   wire s5_ring_scales = (mode_s5[MODE_DTYPE_LSB+:DTYPE_W] == DTYPE_FP4)
       || (mode_s5[MODE_SMODE_LSB+:SMODE_W] == SMODE_TOKEN);
 
-  // BURST SPLIT AT 4 KB
-  wire [BEAT_IDX_W-1:0] burst_end_4k = beat_s5 | {{(BEAT_IDX_W - BLEN_W) {1'b0}}, {BLEN_W{1'b1}}};
-  wire burst_ends_page = (beat_last_s5 <= burst_end_4k);
-  wire [BEAT_IDX_W-1:0] burst_end = burst_ends_page ? beat_last_s5 : burst_end_4k;
+  // BURST SPLIT AT 2 KB
+  // Slices are aligned to their size, or to 4 KB above it, so a cut at every 16th
+  // beat of a slice is a cut at every 2 KB boundary. Short bursts fill the buffer
+  // with one per ID, and they are whole sooner when the memory interleaves their
+  // beats, which the gate needs because it reads in order.
+  wire [BEAT_IDX_W-1:0] burst_end_cut = beat_s5 | {{(BEAT_IDX_W - BLEN_W) {1'b0}}, {BLEN_W{1'b1}}};
+  wire burst_ends_page = (beat_last_s5 <= burst_end_cut);
+  wire [BEAT_IDX_W-1:0] burst_end = burst_ends_page ? beat_last_s5 : burst_end_cut;
   wire [BLEN_W-1:0] burst_len = burst_end[BLEN_W-1:0] - beat_s5[BLEN_W-1:0];
   wire [ROB_CNT_W-1:0] burst_beats = {{(ROB_CNT_W - BLEN_W) {1'b0}}, burst_len} + 1'b1;
   wire [ADDR_W-1:0] burst_offset = slice_base_s5

@@ -43,7 +43,7 @@ module hh_kvf_port (
   localparam BANK_W = 3;
   localparam BANK_ROWS = BUFFER_BEATS / NUM_BANKS;
   localparam ROW_ADDR_W = ROB_ADDR_W - BANK_W;
-  localparam BLEN_W = 5;
+  localparam BLEN_W = KV_BURST_LOG2;
   localparam OUTST_W = 6;
   localparam B_TAG_LSB = 0;
   localparam B_LEN_LSB = B_TAG_LSB + TAG_W;

@@ -3,7 +3,13 @@
 
 module tb;
 
-  localparam int BURST_W = 64;
+  `include "hh_defs.vh"
+
+  localparam int ROB_ADDR_W = $clog2(ROB_BEATS);
+  localparam int B_LEN_LSB = TAG_W;
+  localparam int B_ROB_LSB = B_LEN_LSB + KV_BURST_LOG2;
+  localparam int B_OFFSET_LSB = B_ROB_LSB + ROB_ADDR_W;
+  localparam int BURST_W = B_OFFSET_LSB + ADDR_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -76,10 +82,10 @@ module tb;
   task automatic push_burst(int tag, int len, int slot);
     @(negedge clk);
     burst = '0;
-    burst[1:0] = tag;
-    burst[6:2] = len;
-    burst[15:7] = slot;
-    burst[63:16] = 48'h1000;
+    burst[TAG_W-1:0] = TAG_W'(tag);
+    burst[B_LEN_LSB+:KV_BURST_LOG2] = KV_BURST_LOG2'(len);
+    burst[B_ROB_LSB+:ROB_ADDR_W] = ROB_ADDR_W'(slot);
+    burst[B_OFFSET_LSB+:ADDR_W] = ADDR_W'(48'h1000);
     burst_valid = 1'b1;
 
     // Inputs change at the falling edge, and the handshake is looked at there.
