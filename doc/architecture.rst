@@ -647,7 +647,13 @@ in all. A beat holds the FP32 scales of eight tokens, or the block scales of
 together with its first burst, and ``hh_kvf`` reads the K run and then the V
 run over the M port, so its scale reads can run up to 2,048 tokens ahead of
 the gate with FP32 scales. A ring beat is freed when the gate's three-beat
-prefetch reads it. Everything that keys on per-token scales (the ring
+prefetch reads it. Each ring is banked four ways by beat address, one macro a
+bank. A returning beat takes its bank's port, and a prefetch read waits only
+for a return to its own bank, so it waits at most one cycle in a run of
+returns. A run of up to 32 beats can return to one ring back to back, and
+with one port for the whole ring the prefetch (three beats, 6 to 24 tokens)
+would run dry behind it.
+Everything that keys on per-token scales (the ring
 reservation, the scale reads and the gate's wait for scales) keys on "FP4 or
 scale mode 2".
 

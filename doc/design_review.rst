@@ -14,9 +14,9 @@ plan and our interface, architecture and arithmetic notes (RP-1 to RP-3),
 the block-scaled FP4 extension by a reader of the requirements, the plan
 and the same three notes (FP-1 to FP-3), and the soft-cap and ALiBi extension
 by two such readers, one on the budgets and one on data flow, ordering and
-errors (SC-1 to SC-3). TP-1 was found when the throughput floors were
-measured at 32- and 64-token pages, and its fix was reviewed by a reader of
-the requirements and our notes.
+errors (SC-1 to SC-3). TP-1 and TP-2 were found when the throughput floors
+were measured at 32- and 64-token pages, and the fix of TP-1 was reviewed by
+a reader of the requirements and our notes.
 Each row gives the failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. The status column says whether that
 test exists and passes in the current tree. The known-issues list in the
@@ -541,4 +541,18 @@ README carries every row that is not yet covered.
        ``perf_heads_p64`` in ``make test``, every other throughput row at 32-
        and 64-token pages in ``make perf-pages``, and the 2 KB rule of
        ``hh_kvf_chk`` in every test
+     - passes
+   * - TP-2
+     - FP4 NV decode with 64-token pages (d = 128) or 32- and 64-token pages
+       (d = 256). A page's block-scale run is 16 or 32 beats and returns to
+       one ring back to back. The ring's one port belongs to the returns, so
+       the gate's three-beat prefetch runs dry and the gate waits for scales
+       with its keys resident: 0.83 keys per cycle at d = 128, 0.38 at
+       d = 256.
+     - medium
+     - Each ring is banked four ways by beat address, and a prefetch read
+       waits only for a return to its own bank.
+     - ``fp4_perf_nv_stream_p64`` and ``fp4_perf_nv_d256_p64`` in ``make
+       test``, the FP4 rows of ``make perf-pages``, the bank assertion and
+       cover points of ``hh_kvf_scale_chk``
      - passes

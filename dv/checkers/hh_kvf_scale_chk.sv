@@ -316,7 +316,39 @@ module hh_kvf_scale_chk #(
   a_reserve_free :
   assert property (!reserve_over);
 
+  // RING BANKS
+  // A bank's one port takes a return or a prefetch read in a cycle, never both.
+  logic [1:0] bank_clash;
+  logic [1:0] read_beside;
+  logic [1:0] read_held;
+
+  always_comb begin
+    bank_clash[0] = hh_kvf.u_scale.g_ring[0].read && hh_kvf.u_scale.g_ring[0].write
+        && hh_kvf.u_scale.g_ring[0].write_bank == hh_kvf.u_scale.g_ring[0].read_bank;
+    bank_clash[1] = hh_kvf.u_scale.g_ring[1].read && hh_kvf.u_scale.g_ring[1].write
+        && hh_kvf.u_scale.g_ring[1].write_bank == hh_kvf.u_scale.g_ring[1].read_bank;
+    read_beside[0] = hh_kvf.u_scale.g_ring[0].read && hh_kvf.u_scale.g_ring[0].write;
+    read_beside[1] = hh_kvf.u_scale.g_ring[1].read && hh_kvf.u_scale.g_ring[1].write;
+    read_held[0] = hh_kvf.u_scale.g_ring[0].write && !hh_kvf.u_scale.g_ring[0].read
+        && hh_kvf.u_scale.g_ring[0].write_bank == hh_kvf.u_scale.g_ring[0].read_bank
+        && resident[0][read_slot[0]] && ({1'b0, hh_kvf.u_scale.g_ring[0].pf_count_q}
+        + {2'b00, hh_kvf.u_scale.g_ring[0].reading_q} < 3'd3);
+    read_held[1] = hh_kvf.u_scale.g_ring[1].write && !hh_kvf.u_scale.g_ring[1].read
+        && hh_kvf.u_scale.g_ring[1].write_bank == hh_kvf.u_scale.g_ring[1].read_bank
+        && resident[1][read_slot[1]] && ({1'b0, hh_kvf.u_scale.g_ring[1].pf_count_q}
+        + {2'b00, hh_kvf.u_scale.g_ring[1].reading_q} < 3'd3);
+  end
+
+  a_bank_one_access :
+  assert property (bank_clash == 2'b00);
+
   // COVER
+  // A prefetch read beside a return to another bank of its ring, and one held back
+  // by a return to its own bank while the prefetch has room
+  c_read_beside_return :
+  cover property (read_beside != 2'b00);
+  c_read_held_by_return :
+  cover property (read_held != 2'b00);
   c_run_32 :
   cover property (pop && pop_beats == 6'd32);
   c_run_cut :

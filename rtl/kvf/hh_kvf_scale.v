@@ -44,6 +44,10 @@ module hh_kvf_scale (
   localparam BIDX_W = $clog2(BURST_BEATS);  // beat within a burst
   localparam ROUTE_W = 1 + TAG_W + SRING_ADDR_W;
   localparam OUTST_W = 8;
+  localparam BANKS = 4;  // one fakeram7_64x256 each
+  localparam BANK_W = 2;
+  localparam BANK_BEATS = SRING_BEATS / BANKS;
+  localparam BANK_ADDR_W = SRING_ADDR_W - BANK_W;
 
   input clk;
   input rst_n;
@@ -77,6 +81,7 @@ module hh_kvf_scale (
 
   integer i;
   genvar gi;
+  genvar gb;
 
   // ISSUE STATES
   localparam ST_W = 2;
@@ -300,31 +305,48 @@ module hh_kvf_scale (
       reg [1:0] pf_tail_q;
       wire [SBEAT_W-1:0] ram_rdata;
 
-      // A prefetch read waits for a free cycle because returns own the ring's one port.
-      wire read = !in_mine && resident_q[read_ptr_q]
+      // BANKS
+      // The ring is banked by beat address, so a return, which owns its bank's one
+      // port, holds a prefetch read back only when both fall in one bank. A run of
+      // returns to one ring would otherwise starve the gate of scales.
+      wire [BANK_W-1:0] write_bank = in_addr_q[BANK_W-1:0];
+      wire [BANK_W-1:0] read_bank = read_ptr_q[BANK_W-1:0];
+      wire [BANK_ADDR_W-1:0] write_row = in_addr_q[SRING_ADDR_W-1:BANK_W];
+      wire [BANK_ADDR_W-1:0] read_row = read_ptr_q[SRING_ADDR_W-1:BANK_W];
+      wire read = !(write && (write_bank == read_bank)) && resident_q[read_ptr_q]
           && ({1'b0, pf_count_q} + {2'b00, reading_q} < 3'd3);
       wire pop = scale_pop;
+      reg [BANK_W-1:0] read_bank_q;
+      wire [BANKS*SBEAT_W-1:0] bank_rdata;
 
-      hh_ram_sp #(
-          .DEPTH(SRING_BEATS),
-          .WIDTH(SBEAT_W)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (write || read),
-          .we   (write),
-          .addr (write ? in_addr_q : read_ptr_q),
-          .wdata(in_data_q),
-          .rdata(ram_rdata)
-      );
+      for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+        wire bank_write = write && (write_bank == gb);
+        wire bank_read = read && (read_bank == gb);
+
+        hh_ram_sp #(
+            .DEPTH(BANK_BEATS),
+            .WIDTH(SBEAT_W)
+        ) u_ram (
+            .clk(clk),
+            .ce(bank_write || bank_read),
+            .we(bank_write),
+            .addr(bank_write ? write_row : read_row),
+            .wdata(in_data_q),
+            .rdata(bank_rdata[gb*SBEAT_W+:SBEAT_W])
+        );
+      end
+
+      assign ram_rdata = bank_rdata[read_bank_q*SBEAT_W+:SBEAT_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          resident_q <= {SRING_BEATS{1'b0}};
-          read_ptr_q <= {SRING_ADDR_W{1'b0}};
-          reading_q  <= 1'b0;
-          pf_count_q <= 2'd0;
-          pf_head_q  <= 2'd0;
-          pf_tail_q  <= 2'd0;
+          resident_q  <= {SRING_BEATS{1'b0}};
+          read_ptr_q  <= {SRING_ADDR_W{1'b0}};
+          read_bank_q <= {BANK_W{1'b0}};
+          reading_q   <= 1'b0;
+          pf_count_q  <= 2'd0;
+          pf_head_q   <= 2'd0;
+          pf_tail_q   <= 2'd0;
         end else begin
           if (in_mine) begin
             resident_q[in_addr_q] <= 1'b1;
@@ -335,6 +357,7 @@ module hh_kvf_scale (
           if (read) begin
             resident_q[read_ptr_q] <= 1'b0;
             read_ptr_q <= read_ptr_q + 1'b1;
+            read_bank_q <= read_bank;
           end
           reading_q <= read;
           if (reading_q) begin
