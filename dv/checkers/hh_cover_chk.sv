@@ -110,6 +110,8 @@ module hh_cover_chk #(
     sburst_split,
     sburst_addr,
     sburst_tag,
+    ring_read_beside,
+    ring_read_held,
     logit_cfg_we,
     logit_cfg_bank,
     logit_cfg_softcap,
@@ -258,6 +260,8 @@ module hh_cover_chk #(
   input logic sburst_split;
   input logic [ADDR_W-1:0] sburst_addr;
   input logic [TAG_W-1:0] sburst_tag;
+  input logic [1:0] ring_read_beside;  // scale rings, from hh_kvf_scale_chk
+  input logic [1:0] ring_read_held;
   input logic logit_cfg_we;  // hh_deq writes of the logit banks
   input logic logit_cfg_bank;
   input logic logit_cfg_softcap;
@@ -788,6 +792,13 @@ module hh_cover_chk #(
   cover property (sburst_done && fp4_tag_q[sburst_tag] && sburst_split &&
                   sburst_addr[11:8] == 4'hF);
 
+  // A prefetch read of a scale ring beside a return to another bank, and one held
+  // back by a return to its own bank while the prefetch has room
+  c_ring_read_beside_return :
+  cover property (ring_read_beside != 2'b00);
+  c_ring_read_held_by_return :
+  cover property (ring_read_held != 2'b00);
+
   // LOGIT JOBS
   wire job_softcap = cmd_job[J_SOFTCAP_BIT];
   wire job_alibi = cmd_job[J_ALIBI_BIT];
@@ -1269,6 +1280,8 @@ bind hh_top hh_cover_chk #(
     .sburst_split(u_kvf.u_scale.split),
     .sburst_addr(u_kvf.u_scale.addr_q),
     .sburst_tag(u_kvf.u_scale.tag_q),
+    .ring_read_beside(u_kvf.u_scale_chk.read_beside),
+    .ring_read_held(u_kvf.u_scale_chk.read_held),
     .logit_cfg_we(deq_logit_cfg_we),
     .logit_cfg_bank(deq_logit_cfg_bank),
     .logit_cfg_softcap(deq_logit_cfg_softcap),

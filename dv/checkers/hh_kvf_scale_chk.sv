@@ -318,6 +318,8 @@ module hh_kvf_scale_chk #(
 
   // RING BANKS
   // A bank's one port takes a return or a prefetch read in a cycle, never both.
+  // A read beside a return to another bank, and one held back by a return to
+  // its own bank while the prefetch has room, are cover points of hh_cover_chk.
   logic [1:0] bank_clash;
   logic [1:0] read_beside;
   logic [1:0] read_held;
@@ -343,12 +345,6 @@ module hh_kvf_scale_chk #(
   assert property (bank_clash == 2'b00);
 
   // COVER
-  // A prefetch read beside a return to another bank of its ring, and one held back
-  // by a return to its own bank while the prefetch has room
-  c_read_beside_return :
-  cover property (read_beside != 2'b00);
-  c_read_held_by_return :
-  cover property (read_held != 2'b00);
   c_run_32 :
   cover property (pop && pop_beats == 6'd32);
   c_run_cut :
