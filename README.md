@@ -117,40 +117,74 @@ These run outside CI. The tools each step uses are listed in
 
 ## Measured results
 
+### Throughput
+
+Keys per cycle count from the first K or V beat to the last completion's
+write response. The figures, and the floors of 0.90, 0.85 and 0.45 that they
+are held to, apply to the testbench's memory model and to the stream lengths
+of the table. The model draws the latency of each read burst from 200 to 400
+cycles once it has taken the AR, and of each write response once it has the
+AW and the last W beat. In every cycle each port's model sends at most one
+beat, of a due burst (the oldest of its ID whose latency has run out). Half
+of the time it stays with the burst of the last beat, and otherwise it picks
+any due burst at random, that one included, so the beats of several due
+bursts interleave. These runs have no backpressure: RVALID has no gaps, and
+ARREADY, AWREADY and WREADY stay high, because no run reaches the model's
+limit of 64 read bursts per port. A stream is eight jobs of 4,096 keys, and
+a prefill run 256 jobs. Shorter streams land lower (0.766 for a lone job),
+and other service orders move the figures (see the known issues).
+
+| set-up | floor | 16-token pages | 32-token pages | 64-token pages | tests (seed) |
+| --- | --- | --- | --- | --- | --- |
+| decode stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.917 | 0.915 | 0.917 | `perf_stream` (30), `perf_stream_p32` (31), `perf_stream_p64` (34) |
+| decode, one job over 8 KV heads | 0.90 | 0.931 | 0.924 | 0.921 | `perf_heads` (15), `perf_heads_p32` (16), `perf_heads_p64` (17) |
+| decode, lone single-KV-head job | reported | 0.766 |  |  | `perf_lone` (29) |
+| decode stream of `perf_stream`, the memory opening every due read burst before any gets its second beat | reported | 0.694 |  |  | `perf_stream_switch` (30) |
+| decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.922 | 0.919 | 0.922 | `perf_tok_stream` (46) |
+| decode with per-token scales, one job over 8 KV heads | 0.90 | 0.924 | 0.924 | 0.924 | `perf_tok_heads` (47) |
+| decode with per-token scales, d = 256, FP8, stream | 0.45 | 0.468 | 0.468 | 0.468 | `perf_tok_d256` (48) |
+| decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.468 | 0.468 | 0.468 | `perf_d256` (50) |
+| decode, d = 128, BF16 cache, stream | 0.45 | 0.467 | 0.467 | 0.467 | `perf_bf16` (49) |
+| prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.878 | 0.875 | 0.875 | `perf_prefill` (39) |
+| tree masks, 4,096-token prefix and a 64-node tree, G = 1, 8 jobs of 8 nodes | 0.85 | 0.922 | 0.922 | 0.914 | `perf_tree_g1` (79) |
+| tree masks, the same tree, G = 8, 64 jobs of 1 node | 0.85 | 0.945 | 0.945 | 0.945 | `perf_tree_g8` (80) |
+| tree masks, the set-up of `perf_tree_g1`, BF16 cache | 0.45 | 0.466 | 0.466 | 0.469 | `perf_tree_bf16` (85) |
+| tree masks, the set-up of `perf_tree_g1`, FP8, d = 256 | 0.45 | 0.469 | 0.469 | 0.469 | `perf_tree_d256` (86) |
+| RoPE decode stream, d = 128, FP8, G = 8, 4,096 keys, every job rotating its keys | 0.90 | 0.922 | 0.922 | 0.922 | `perf_rope_stream` (153) |
+| RoPE prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.867 | 0.867 | 0.866 | `perf_rope_prefill` (154) |
+| RoPE decode, d = 128, BF16 cache, stream | 0.45 | 0.470 | 0.470 | 0.470 | `perf_rope_bf16` (155) |
+| RoPE decode, d = 256, FP8, stream | 0.45 | 0.464 | 0.464 | 0.464 | `perf_rope_d256` (156) |
+| RoPE tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.918 | 0.918 | 0.918 | `perf_rope_tree_g1` (157) |
+| FP4 MX decode stream, d = 128, G = 8, 4,096 keys | 0.90 | 0.954 | 0.952 | 0.950 | `fp4_perf_mx_stream` (211) |
+| FP4 NV decode stream, d = 128, G = 8, 4,096 keys | 0.90 | 0.950 | 0.954 | 0.950 | `fp4_perf_nv_stream` (212), `fp4_perf_nv_stream_p64` (212) |
+| FP4 NV, one job over 8 KV heads | 0.90 | 0.950 | 0.947 | 0.952 | `fp4_perf_nv_heads` (213) |
+| FP4 NV decode stream, d = 256 | 0.45 | 0.485 | 0.485 | 0.486 | `fp4_perf_nv_d256` (214), `fp4_perf_nv_d256_p64` (214) |
+| FP4 NV prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.892 | 0.892 | 0.891 | `fp4_perf_nv_prefill` (215) |
+| soft-cap decode stream, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.917 | 0.917 | 0.917 | `perf_softcap_stream` (371) |
+| ALiBi decode stream, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.916 | 0.916 | 0.916 | `perf_alibi_stream` (372) |
+| soft cap and ALiBi, one job over 8 KV heads | 0.90 | 0.914 | 0.914 | 0.914 | `perf_logit_heads` (373) |
+| soft-cap prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.868 | 0.867 | 0.867 | `perf_softcap_prefill` (374) |
+| ALiBi prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.869 | 0.867 | 0.868 | `perf_alibi_prefill` (375) |
+| RoPE and soft-cap prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.861 | 0.863 | 0.859 | `perf_rope_softcap_prefill` (376) |
+| soft-cap decode, d = 256, FP8, stream | 0.45 | 0.462 | 0.462 | 0.468 | `perf_softcap_d256` (377) |
+| ALiBi tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.912 | 0.912 | 0.912 | `perf_alibi_tree_g1` (378) |
+
+Every row with a floor runs at 16-, 32- and 64-token pages, and the two
+reported rows at 16-token pages. The figures of the tests named in the last
+column come from `make test`, on the seed given, which is the first seed of
+the test and so runs in CI. The others come from `make perf-pages`, which
+runs the row's test with `_p32` or `_p64` appended (for `perf_tok_d256`,
+whose test has 64-token pages, `_p16` and `_p32`) on the row's seed. Other
+seeds land within about half a percent (`perf_stream` 0.915 and 0.922 on
+seeds 31 and 32). K and V bursts hold at most 16 beats, so an FP8 stream
+with per-head scales at d = 128 sees the same bursts at every page size, and
+the figures of the first two rows differ between columns because their tests
+run on different seeds.
+
+### Accuracy, coverage and tests
+
 | item | target | measured | make target |
 | --- | --- | --- | --- |
-| decode, stream of single-KV-head jobs, d = 128, FP8, G = 8, 4,096 keys, latency 200 to 400, reordering | 0.90 keys per cycle | 0.917 | `make test` (`perf_stream`, seed 30) |
-| decode, one job over 8 KV heads | 0.90 | 0.931 | `make test` (`perf_heads`, seed 15) |
-| decode, lone single-KV-head job | reported | 0.766 | `make test` (`perf_lone`, seed 29) |
-| decode stream of `perf_stream`, with the memory opening every due read burst before any gets its second beat | reported | 0.694 | `make test` (`perf_stream_switch`, seed 30) |
-| decode with per-token scales, d = 128, FP8, G = 8, stream | 0.90 | 0.922 | `make test` (`perf_tok_stream`, seed 46) |
-| decode with per-token scales, one job over 8 KV heads | 0.90 | 0.924 | `make test` (`perf_tok_heads`, seed 47) |
-| decode with per-token scales, d = 256, FP8, 64-token pages, stream | 0.45 | 0.457 | `make test` (`perf_tok_d256`, seed 48) |
-| decode, d = 256, FP8, per-head scales, stream | 0.45 | 0.4523 | `make test` (`perf_d256`, seed 50) |
-| decode, d = 128, BF16 cache, stream | 0.45 | 0.455 | `make test` (`perf_bf16`, seed 49) |
-| prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.878 | `make test` (`perf_prefill`, seed 39) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 1, 8 jobs of 8 nodes | 0.85 | 0.922 | `make test` (`perf_tree_g1`, seed 79) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 8, 64 jobs of 1 node | 0.85 | 0.945 | `make test` (`perf_tree_g8`, seed 80) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 1, BF16 cache | 0.45 | 0.458 | `make test` (`perf_tree_bf16`, seed 85) |
-| tree masks, 4,096-token prefix and a 64-node tree, G = 1, FP8, d = 256 | 0.45 | 0.454 | `make test` (`perf_tree_d256`, seed 86) |
-| RoPE decode stream, d = 128, FP8, G = 8, 4,096 keys, every job rotating its keys | 0.90 | 0.922 | `make test` (`perf_rope_stream`, seed 153) |
-| RoPE prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.867 | `make test` (`perf_rope_prefill`, seed 154) |
-| RoPE decode, d = 128, BF16 cache, stream | 0.45 | 0.456 | `make test` (`perf_rope_bf16`, seed 155) |
-| RoPE decode, d = 256, FP8, stream | 0.45 | 0.4528 | `make test` (`perf_rope_d256`, seed 156) |
-| RoPE tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.918 | `make test` (`perf_rope_tree_g1`, seed 157) |
-| FP4 MX decode stream, d = 128, G = 8, 4,096 keys | 0.90 | 0.954 | `make test` (`fp4_perf_mx_stream`, seed 211) |
-| FP4 NV decode stream, d = 128, G = 8, 4,096 keys | 0.90 | 0.950 | `make test` (`fp4_perf_nv_stream`, seed 212) |
-| FP4 NV, one job over 8 KV heads | 0.90 | 0.950 | `make test` (`fp4_perf_nv_heads`, seed 213) |
-| FP4 NV decode stream, d = 256 | 0.45 | 0.483 | `make test` (`fp4_perf_nv_d256`, seed 214) |
-| FP4 NV prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.891 | `make test` (`fp4_perf_nv_prefill`, seed 215) |
-| soft-cap decode stream, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.917 | `make test` (`perf_softcap_stream`, seed 371) |
-| ALiBi decode stream, d = 128, FP8, G = 8, 4,096 keys | 0.90 | 0.916 | `make test` (`perf_alibi_stream`, seed 372) |
-| soft cap and ALiBi, one job over 8 KV heads | 0.90 | 0.914 | `make test` (`perf_logit_heads`, seed 373) |
-| soft-cap prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.868 | `make test` (`perf_softcap_prefill`, seed 374) |
-| ALiBi prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.869 | `make test` (`perf_alibi_prefill`, seed 375) |
-| RoPE and soft-cap prefill, 2,048-token causal, G = 1, 256 jobs | 0.85 | 0.861 | `make test` (`perf_rope_softcap_prefill`, seed 376) |
-| soft-cap decode, d = 256, FP8, stream | 0.45 | 0.460 | `make test` (`perf_softcap_d256`, seed 377) |
-| ALiBi tree jobs, the set-up of `perf_tree_g1` | 0.85 | 0.912 | `make test` (`perf_alibi_tree_g1`, seed 378) |
 | accuracy of the FP32 result: 1K and 4K sweep, and 16K whole and split over BF16, FP8 and INT8 (per-head and per-token scales), d = 64, 128, 256, spreads 10, 20, 40 | 2^-9 of max abs(V) on 99.9 %, never above 2^-7 | worst 99.9th percentile 3.9e-5, worst element 4.1e-5 | `make accuracy` |
 | accuracy, 16K context held just below the exponential tail's edge, S = 4 and 2 | as above | worst element 7.8e-5 (first-order tail before: 6.4e-4) | `make accuracy` |
 | accuracy of tree jobs: 4,096-key prefix and a random 64-node tree, BF16, FP8 and INT8, d = 128 and 256, G = 1 and 8, spreads 10 to 40, whole and split | as above | worst 99.9th percentile 3.7e-5, worst element 4.3e-5 | `make accuracy` |
@@ -163,28 +197,12 @@ These run outside CI. The tools each step uses are listed in
 | accuracy of soft cap, the review's SC-1 case inside the restated domain, and under the old condition | as above inside, reported outside | 1.15e-4 inside, 1.13e-2 outside | `make accuracy` |
 | BF16 output against float64 | reported | worst 99.9th percentile 3.0e-3 | `make accuracy` |
 | fault recovery, from a faulting job's completion to the next job's, where the next job is a short one queued with it (at most 300 keys over one or two KV heads, no merge) | 2,000 cycles | at most 1,341 | `make test` (`read_errors`, `out_of_pool`, `out_of_pool_busy`, `write_errors`, `dr4_late_bt_error`, `burst_edge_errors`, `tree_read_errors`, `tree_out_of_pool`, `tree_late_errors`, `shared_beat_errors`, `rope_read_errors`, `rope_tree_read_errors`, `rope_late_errors`, `fp4_read_errors`, `fp4_out_of_pool`, `fp4_abort_long_runs`, `logit_read_errors`, `logit_late_errors`) |
-| line and branch coverage from a random initial state, and the 198 cover points | 90 % | 99.8 % lines, 99.5 % branches, 198 points hit | `make coverage` |
+| line and branch coverage from a random initial state, and the 200 cover points | 90 % | 99.8 % lines, 99.5 % branches, 200 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
-| mutants | every row killed or proved, at most 2 waived | 79 rows: 59 killed, 18 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72, M76 and M83 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
+| mutants | every row killed or proved, at most 2 waived | 81 rows: 61 killed, 18 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72, M76 and M83 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
 | the first seed of every test of the list | no failure | 215 runs passed (85.0 CPU minutes) | `make test SEEDS_PER_TEST=1` |
-| every test of the list on every listed seed, on the RTL of release 1.4 | no failure | 336 runs passed (122.7 CPU minutes), and the five runs of the three tests added after it | `make test` |
+| every test of the list on every listed seed | no failure | 351 runs passed (139.7 CPU minutes) | `make test` |
 | seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 601, on the RTL of release 1.4 (release 1.3: 137 tests on seed 501; release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 164 runs passed (45.5 CPU minutes) | `make soak SOAK_SEEDS=601` |
-
-Keys per cycle count from the first K or V beat to the last completion's
-write response, without RVALID gaps. The throughput figures, and the floors of
-0.90, 0.85 and 0.45 that they are held to, apply to the testbench's memory model
-and to the stream lengths of the table. The model draws the latency of each
-read burst from 200 to 400 cycles once it has taken the AR, and of each write
-response once it has the AW and the last W beat. In every cycle it sends at
-most one beat, of a due burst (the oldest of its ID whose latency has run out).
-Half of the time it stays with the burst of the last beat, and otherwise it
-picks a due burst at random, so the beats of several due bursts interleave.
-These runs have no backpressure. A stream is eight jobs of 4,096 keys, and a
-prefill run 256 jobs. Shorter streams land lower (0.766 for a lone job), and
-other service orders move the figures (see the known issues). The figures are
-those of the seeds named, which are the first seeds of their tests and so run
-in CI, and other seeds land within about half a percent (`perf_stream` 0.915
-and 0.922 on seeds 31 and 32).
 
 The fault-recovery limit is measured and held for a short next job only,
 because a merge or a long decode after a fault needs more than 2,000 cycles on
@@ -194,16 +212,16 @@ its own.
 
 | item | result | make target |
 | --- | --- | --- |
-| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,746,894 cells (944,787 registers), area 1,054,111 µm², worst setup slack +4 ps (release 1.3: 6,645,982 cells, +5 ps) | `make synth` |
+| engine, 8 × 128, ASAP7 slow corner, 3,000 ps | 6,765,713 cells (944,709 registers), area 1,054,796 µm², worst setup slack +5 ps (release 1.4: 6,746,894 cells, +4 ps) | `make synth` |
 | `hh_out_row` flat, 3,000 ps | 574,752 cells, worst setup slack +8 ps | `make synth` |
-| `hh_score` flat, 3,000 ps | 991,419 cells, worst setup slack +191 ps (release 1.3: 990,260 cells, +155 ps) | `make synth` |
-| `hh_rope` flat, 3,000 ps | 544,216 cells, worst setup slack +19 ps (release 1.3: 543,527 cells, +43 ps) | `make synth` |
+| `hh_score` flat, 3,000 ps | 991,419 cells, worst setup slack +191 ps | `make synth` |
+| `hh_rope` flat, 3,000 ps | 544,216 cells, worst setup slack +19 ps | `make synth` |
 | synthesized engine from X: control outputs known through reset and 4,352 cycles after | pass | `make gate` |
 | synthesized engine: decode job, bit-exact | pass | `make gate` |
-| layout at 1 × 32 (whole engine, 76 SRAM macros, 1,057,447 standard cells): nets routed, router DRC | 0 unrouted, 0 violations (release 1.3: 1,030,474 cells) | `make pnr` |
-| layout at 1 × 32: worst setup slack WC / BC | +113.6 ps / +662.6 ps (release 1.3: +64.8 / +533.6 ps) | `make pnr` |
-| layout at 1 × 32: worst hold slack WC / BC | +66.3 ps / +7.3 ps (release 1.3: +72.3 / +13.7 ps) | `make pnr` |
-| layout at 1 × 32: the ports alone, against neighbours clocked from the earliest to the latest clock sink of each corner, worst setup / hold | WC: inputs +343.5 / +66.3 ps, outputs +210.8 / +201.9 ps; BC: inputs +735.9 / +22.7 ps, outputs +660.3 / +54.6 ps | `make pnr` (`make pnr-check`) |
+| layout at 1 × 32 (whole engine, 76 SRAM macros, 1,040,960 standard cells): nets routed, router DRC | 0 unrouted, 0 violations (release 1.4: 1,057,447 cells) | `make pnr` |
+| layout at 1 × 32: worst setup slack WC / BC | +110.3 ps / +666.6 ps (release 1.4: +113.6 / +662.6 ps) | `make pnr` |
+| layout at 1 × 32: worst hold slack WC / BC | +68.4 ps / +12.2 ps (release 1.4: +66.3 / +7.3 ps) | `make pnr` |
+| layout at 1 × 32: the ports alone, against neighbours clocked from the earliest to the latest clock sink of each corner, worst setup / hold | WC: inputs +518.4 / +68.4 ps, outputs +194.2 / +211.2 ps; BC: inputs +785.7 / +27.0 ps, outputs +659.2 / +36.9 ps | `make pnr` (`make pnr-check`) |
 | routed netlist against the synthesized netlist, register by register | equivalent | `make pnr` (`make pnr-equiv-route`) |
 | synthesized netlist against the RTL: the eleven units, the reset synchronizer, the 16 lanes of `hh_rope`, the two chunk decoders of `hh_deq` and the top's own logic, each alone | all 31 proofs equivalent | `make pnr` (`make pnr-equiv-units`) |
 
@@ -261,32 +279,26 @@ of its own.
   RREADY is held high in the quiet interval, one or two gates after the mode
   registers. Moving the gate behind the port registers would delay RREADY of
   the quiet interval by a cycle after reset.
-- The throughput margins are thin. `perf_d256` lands at 0.4523 against its
-  floor of 0.45, `perf_rope_d256` at 0.4528, `perf_tree_d256` at 0.454,
-  `perf_bf16` at 0.455, `perf_rope_bf16` at 0.456, `perf_tok_d256` at 0.457
-  and `perf_tree_bf16` at 0.458. The one-key-per-cycle streams sit between
-  91.7 % and 92.4 % of one key per cycle against floors of 90 % (the FP4
-  streams at 95.0 % and 95.4 %), the RoPE prefill at 0.867 against 0.85,
-  and seeds differ by about half a percent.
-  In the stream runs the port moves one beat per cycle, and the memory model,
-  which serves due bursts in random order, delays some bursts past 500
-  cycles; inside each d = 256 pass the gate waits several hundred cycles for
-  K data. At each pass end the gate waits for the output array to be
-  released, which takes 139 cycles at d = 256. The merge unit's read-out no
-  longer waits for the writer's buffer reads there (it took 193 cycles with
-  RoPE before), and that change raised most figures of the table; `perf_stream`,
-  `perf_lone`, `perf_bf16` and `perf_tree_bf16` came out up to 0.018 lower at
-  their seeds, which runs of the old and new RTL side by side traced to the
-  memory model's latency draws, not to the pass switch.
+- The throughput margins are small. The rows of one key every two cycles land
+  between 0.462 (`perf_softcap_d256`) and 0.470 against their floor of 0.45,
+  and the FP4 NV stream at d = 256 at 0.485. The one-key-per-cycle rows sit
+  between 0.914 and 0.931 against 0.90 (the FP4 rows between 0.947 and
+  0.954), the prefills between 0.859 (`perf_rope_softcap_prefill` with
+  64-token pages) and 0.878 against 0.85, and seeds differ by about half a
+  percent. In the stream runs the port moves one beat per cycle while the
+  memory model interleaves the beats of its due bursts, and the gate, which
+  reads in key order, waits for the oldest burst. At each pass end the gate
+  waits for the output array to be released, which takes 139 cycles at
+  d = 256.
 - A lone single-KV-head decode lands at 0.766 keys per cycle and is reported,
   not held to the 0.90 floor. Its tail holds two write-response latencies
   (outputs, then the completion entry). At the memory model's mean latency
   of 300 cycles even an ideal pipeline would reach only 4,096 / 4,696 = 0.87.
   The floor is measured on streams of jobs and on one job over eight KV heads.
-- Synthesis margins are thin. The engine run meets 3,000 ps with 4 ps to
-  spare, on a path in the output lane's multiply-add. The run of release 1.3
-  met it by 5 ps on a path from `hh_rope`'s pass register into the first
-  stage of a pair rotator, and the run of release 1.2 by 0 ps.
+- Synthesis margins are thin. The engine run meets 3,000 ps with 5 ps to
+  spare, on a path from `hh_rope`'s pass register into the first stage of a
+  pair rotator. The run of release 1.4 met it by 4 ps on a path in the output
+  lane's multiply-add, and the run of release 1.2 by 0 ps.
   Equivalent builds have moved by up to 60 ps. At the default effort
   the engine missed by 12 ps on a path in the merge unit's multiply-add after
   the tree-mask work, so the engine is synthesized at a higher effort
@@ -324,7 +336,7 @@ of its own.
   burst's slots only after the gate has reached them, so a fast K beat cannot
   overtake the gate. Its goal is a total over four latency drops (at least 24
   K and 24 V returns), not a minimum per drop.
-- In the gate-level runs, 8,072 register bits that synthesis turned into
+- In the gate-level runs, 8,076 register bits that synthesis turned into
   constants start known rather than at X (2,901 before the RoPE work).
 - CI meets its aim of half an hour on a quiet eight-core machine (25.4
   minutes, CI below) but not on two cores: its 158 minutes of CPU time would
@@ -410,21 +422,24 @@ of its own.
   figures therefore say little about rotation, and the RoPE cover points of
   `hh_cover_chk` carry that part.
 - The throughput floors are held under the testbench's default memory model
-  alone, which serves roughly the oldest due burst first. When the memory
-  shares its beats evenly among all due bursts (`+rd_switch`), the decode
-  stream of `perf_stream` lands at 0.694 to 0.698 keys per cycle on seeds 30
-  to 32, far below the 0.90 floor. The gate reads keys in order, and each
-  burst holds its reorder-buffer slots from its issue until its keys are
-  read, so the oldest burst completes only after about the whole buffer has
-  arrived. Throughput then follows R / (L + R), with R the 512 beats of the
-  buffer and L the mean latency, instead of min(1, R / L). The interface
-  does not yet state the return order that the throughput targets assume.
-  Bursts that share an ID and return in order within it, a larger buffer
-  with more IDs, or keys taken out of order across pages would each recover
-  part of the loss, at the cost of an interface change, area or the
-  bit-exact order of the accumulation. RREADY drops about 200 times on each
-  port in that run, because beats that meet a bank conflict wait in the
-  six-entry write queue, which costs about 0.4 % of the cycles.
+  alone, which stays with a burst half of the time. When the memory shares
+  its beats evenly among all due bursts (`+rd_switch`), the decode stream of
+  `perf_stream` lands at 0.694 to 0.698 keys per cycle on seeds 30 to 32,
+  far below the 0.90 floor. Every K/V burst holds at most 16 beats, so the
+  page size does not matter (a run of seed 30 with 32- and 64-token pages,
+  outside the test lists, also gave 0.694). The gate reads keys in order,
+  and each burst holds its reorder-buffer slots from its issue until its
+  keys are read, so the oldest burst completes only after about the whole
+  buffer has arrived, whatever the burst length. Throughput then follows R /
+  (L + R), with R the 512 beats of the buffer and L the mean latency,
+  instead of min(1, R / L). The interface does not yet state the return
+  order that the throughput targets assume. Bursts that share an ID and
+  return in order within it, a larger buffer with more IDs, or keys taken
+  out of order across pages would each recover part of the loss, at the cost
+  of an interface change, area or the bit-exact order of the accumulation.
+  RREADY drops about 200 times on each port in that run, because beats that
+  meet a bank conflict wait in the six-entry write queue, which costs about
+  0.4 % of the cycles.
 - The check that a job presents no read more than 24 cycles after its read
   error, the interface's bound, charges neither per-token and block-scale
   reads nor merge jobs. The longest lag seen is 8 cycles. A block-table read
@@ -566,6 +581,14 @@ and that netlist to the RTL unit by unit, `hh_logit`, the lanes of `hh_rope`
 and the chunk decoders of `hh_deq` included. The VERSION register reads 1.4
 (0x00010004). No known issue is data corruption or a hang. Of the later
 work, the backward pass is not built.
+
+The tree since release 1.4 mends the throughput at 32- and 64-token pages,
+with no new feature. K and V bursts are cut at every 2 KB boundary, so the
+reorder buffer holds one burst per ID, and the two scale rings are banked
+four ways, so that a run of returns no longer starves the gate of scales.
+Synthesis, the gate-level runs, the layout with its port checks and every
+proof of the routed netlist against the RTL were run again on this RTL, with
+the figures above. The VERSION register still reads 1.4.
 
 Release 1.3 (tagged `v1.3`) added block-scaled FP4 key-value caches to
 release 1.2, and release 1.2 (tagged `v1.2`) added rotary position embedding
