@@ -317,18 +317,12 @@ module hh_kvf_scale_chk #(
   assert property (!reserve_over);
 
   // RING BANKS
-  // A bank's one port takes a return or a prefetch read in a cycle, never both.
   // A read beside a return to another bank, and one held back by a return to
   // its own bank while the prefetch has room, are cover points of hh_cover_chk.
-  logic [1:0] bank_clash;
   logic [1:0] read_beside;
   logic [1:0] read_held;
 
   always_comb begin
-    bank_clash[0] = hh_kvf.u_scale.g_ring[0].read && hh_kvf.u_scale.g_ring[0].write
-        && hh_kvf.u_scale.g_ring[0].write_bank == hh_kvf.u_scale.g_ring[0].read_bank;
-    bank_clash[1] = hh_kvf.u_scale.g_ring[1].read && hh_kvf.u_scale.g_ring[1].write
-        && hh_kvf.u_scale.g_ring[1].write_bank == hh_kvf.u_scale.g_ring[1].read_bank;
     read_beside[0] = hh_kvf.u_scale.g_ring[0].read && hh_kvf.u_scale.g_ring[0].write;
     read_beside[1] = hh_kvf.u_scale.g_ring[1].read && hh_kvf.u_scale.g_ring[1].write;
     read_held[0] = hh_kvf.u_scale.g_ring[0].write && !hh_kvf.u_scale.g_ring[0].read
@@ -341,8 +335,26 @@ module hh_kvf_scale_chk #(
         + {2'b00, hh_kvf.u_scale.g_ring[1].reading_q} < 3'd3);
   end
 
-  a_bank_one_access :
-  assert property (bank_clash == 2'b00);
+  // Every prefetch read and every stored return reaches the macro of its bank, as
+  // a read or a write of its row, so a bank's one port never serves both.
+  for (genvar r = 0; r < 2; r++) begin : g_ring_chk
+    for (genvar b = 0; b < 4; b++) begin : g_bank_chk
+      wire read_here = hh_kvf.u_scale.g_ring[r].read
+          && hh_kvf.u_scale.g_ring[r].read_bank == b;
+      wire write_here = hh_kvf.u_scale.g_ring[r].write
+          && hh_kvf.u_scale.g_ring[r].write_bank == b;
+
+      a_bank_read :
+      assert property (read_here |-> hh_kvf.u_scale.g_ring[r].g_bank[b].u_ram.ce
+          && !hh_kvf.u_scale.g_ring[r].g_bank[b].u_ram.we
+          && hh_kvf.u_scale.g_ring[r].g_bank[b].u_ram.addr
+          == hh_kvf.u_scale.g_ring[r].read_ptr_q[RING_W-1:2]);
+      a_bank_write :
+      assert property (write_here |-> hh_kvf.u_scale.g_ring[r].g_bank[b].u_ram.ce
+          && hh_kvf.u_scale.g_ring[r].g_bank[b].u_ram.we
+          && hh_kvf.u_scale.g_ring[r].g_bank[b].u_ram.addr == store_slot[RING_W-1:2]);
+    end
+  end
 
   // COVER
   c_run_32 :
