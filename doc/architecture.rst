@@ -594,8 +594,9 @@ reserves its beats before its AR, and a read and a write that meet on one bank
 give way to the read, with the write held in a small queue. A K or V burst
 holds at most 16 beats (2 KB), so that the 512 beats hold 32 bursts, one per
 ID. The gate reads in key order, so a burst's slots stay reserved until every
-older burst has arrived whole, and a memory that interleaves the beats of its
-due bursts finishes a burst later the more beats it has. ``hh_kvf`` paces
+older burst has arrived whole. A memory that interleaves the beats of its due
+bursts finishes a short burst sooner after its first beat, unless it shares
+its beats evenly among all of them. ``hh_kvf`` paces
 its bursts at one beat per cycle on average (a 64-beat allowance), because a
 whole buffer issued at once only queues the returns in the memory and delays
 the oldest burst, which the gate waits for. It also hands a slot back to the
@@ -652,8 +653,7 @@ bank. A returning beat takes its bank's port, and a prefetch read waits only
 for a return to its own bank, so it waits at most one cycle in a run of
 returns. A run of up to 32 beats can return to one ring back to back, and
 with one port for the whole ring the prefetch (three beats, 6 to 24 tokens)
-would run dry behind it.
-Everything that keys on per-token scales (the ring
+would run dry behind it. Everything that keys on per-token scales (the ring
 reservation, the scale reads and the gate's wait for scales) keys on "FP4 or
 scale mode 2".
 

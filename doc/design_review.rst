@@ -538,8 +538,9 @@ README carries every row that is not yet covered.
      - K and V bursts hold at most 16 beats and never cross 2 KB, so the
        buffer holds 32 bursts, one per ID, and a burst is whole sooner.
      - ``perf_stream_p32``, ``perf_stream_p64``, ``perf_heads_p32`` and
-       ``perf_heads_p64`` in ``make test``, every other throughput row at 32-
-       and 64-token pages in ``make perf-pages``, and the 2 KB rule of
+       ``perf_heads_p64`` in ``make test``, the other throughput rows with a
+       floor at the page sizes that ``make test`` leaves out in ``make
+       perf-pages``, and the 2 KB rule of
        ``hh_kvf_chk`` in every test
      - passes
    * - TP-2

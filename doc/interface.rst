@@ -46,7 +46,9 @@ response three cycles after the later of AW and W.
 Addresses are 48 bits. Every burst is INCR. K and V bursts have ARSIZE = 7
 (128 bytes) and M bursts ARSIZE = AWSIZE = 5 (32 bytes). No burst crosses a
 4 KB boundary, every burst is aligned to its beat size, and WSTRB is all ones.
-A K or V burst holds at most 16 beats and never crosses a 2 KB boundary.
+A K or V burst holds at most 16 beats and never crosses a 2 KB boundary, and
+the beats that a pass reads from one page slice are cut into bursts at 2 KB
+boundaries only.
 
 The engine uses these IDs and limits:
 
@@ -514,8 +516,7 @@ K and V pages
   element bytes into it, elements in order, little-endian. An FP4 token holds
   two elements per byte: element 2 i in bits 3:0 of byte i and element 2 i + 1
   in bits 7:4. An FP4 key is 32, 64 or 128 bytes at d = 64, 128 and 256, so a
-  128-byte beat holds four, two or one keys. The beats that a pass reads from
-  one slice go out in bursts cut only at 2 KB boundaries.
+  128-byte beat holds four, two or one keys.
 
 Per-token scales
   With SCALE_MODE 2 every token of every KV head has one FP32 K scale and one

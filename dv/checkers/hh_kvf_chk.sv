@@ -116,7 +116,7 @@ module hh_kvf_chk #(
       kvf_m_arlen
   ));
 
-  // BURST SHAPE: BEAT ALIGNED, NEVER ACROSS 4 KB, K AND V BURSTS NEVER ACROSS 2 KB
+  // BURST SHAPE
   function automatic bit inside_4k(logic [47:0] addr, logic [7:0] len, int beat_bytes);
     return ({20'd0, addr[11:0]} + (len + 1) * beat_bytes) <= 4096;
   endfunction

@@ -114,6 +114,7 @@ These run outside CI. The tools each step uses are listed in
 | `make pnr` | synthesis, layout and report check at reduced size, and the proofs that the routed netlist equals its RTL: against the synthesized netlist, and that netlist against the RTL unit by unit (`syn/pnr/README.rst`) |
 | `make model` | the Murphi protocol models |
 | `make soak SOAK_SEEDS=101-140` | the seeded tests of `dv/tests/soak.txt`, top-level and unit, on a range of new seeds, with the checks of `make test` |
+| `make perf-pages` | every throughput row of the test list that has a floor, at the page sizes that the list leaves out (`dv/tests/perf_pages.txt`), held to that floor |
 
 ## Measured results
 
@@ -256,13 +257,13 @@ of its own.
 ## Known issues
 
 - The layout's hold margin is thin and its hold repair is heavy. BC hold is
-  met by 7.3 ps, on a path into a reorder-buffer macro, and the inputs meet
-  BC hold by 22.7 ps. WC setup is met by 113.6 ps, inside an output lane's
+  met by 12.2 ps, on a path into a reorder-buffer macro, and the inputs meet
+  BC hold by 27.0 ps. WC setup is met by 110.3 ps, inside an output lane's
   multiply-add. Under the former port constraints the path from the input
   `axm_wready` through the load enable of the M port's W slice met it by
   41.5 ps in release 1.2 and by 12.2 ps in an earlier layout of the FP4 RTL,
   so placements move such paths by tens of picoseconds. The clock tree's
-  skew is 173.2 ps at WC, and hold takes 234,088 buffers in four repairs,
+  skew is 124.5 ps at WC, and hold takes 227,167 buffers in four repairs,
   about a fifth of the standard cells. The repair after clock tree synthesis
   stops at its buffer limit, and the later repairs finish the work
   (`syn/pnr/README.rst`).
@@ -281,11 +282,11 @@ of its own.
   the quiet interval by a cycle after reset.
 - The throughput margins are small. The rows of one key every two cycles land
   between 0.462 (`perf_softcap_d256`) and 0.470 against their floor of 0.45,
-  and the FP4 NV stream at d = 256 at 0.485. The one-key-per-cycle rows sit
-  between 0.914 and 0.931 against 0.90 (the FP4 rows between 0.947 and
-  0.954), the prefills between 0.859 (`perf_rope_softcap_prefill` with
-  64-token pages) and 0.878 against 0.85, and seeds differ by about half a
-  percent. In the stream runs the port moves one beat per cycle while the
+  and the FP4 NV stream at d = 256 at 0.485 and 0.486. The one-key-per-cycle
+  rows sit between 0.914 and 0.931 against 0.90 (the FP4 rows between 0.947
+  and 0.954), the prefills between 0.859 (`perf_rope_softcap_prefill` with
+  64-token pages) and 0.878 against 0.85 (the FP4 NV prefill at 0.891 and
+  0.892), and seeds differ by about half a percent. In the stream runs the port moves one beat per cycle while the
   memory model interleaves the beats of its due bursts, and the gate, which
   reads in key order, waits for the oldest burst. At each pass end the gate
   waits for the output array to be released, which takes 139 cycles at
@@ -582,13 +583,12 @@ and the chunk decoders of `hh_deq` included. The VERSION register reads 1.4
 (0x00010004). No known issue is data corruption or a hang. Of the later
 work, the backward pass is not built.
 
-The tree since release 1.4 mends the throughput at 32- and 64-token pages,
-with no new feature. K and V bursts are cut at every 2 KB boundary, so the
-reorder buffer holds one burst per ID, and the two scale rings are banked
-four ways, so that a run of returns no longer starves the gate of scales.
-Synthesis, the gate-level runs, the layout with its port checks and every
-proof of the routed netlist against the RTL were run again on this RTL, with
-the figures above. The VERSION register still reads 1.4.
+This tree adds no feature to release 1.4. It cuts K and V bursts at every
+2 KB boundary and banks each scale ring four ways, which holds the
+throughput floors at 32- and 64-token pages. Synthesis, the gate-level
+runs, the layout with its port checks and every proof of the routed netlist
+against the RTL were run on this RTL, with the figures above. The VERSION
+register reads 1.4.
 
 Release 1.3 (tagged `v1.3`) added block-scaled FP4 key-value caches to
 release 1.2, and release 1.2 (tagged `v1.2`) added rotary position embedding
