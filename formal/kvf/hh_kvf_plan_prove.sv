@@ -191,6 +191,10 @@ module hh_kvf_plan_prove (
     if (started_q && rst_n) begin
       // the early free hands back at most what is reserved, at most 16 slots a cycle
       assume ({5'd0, rob_free} <= used_q && rob_free <= 5'd16);
+      // a ring hands back only slots it holds
+      assume (!sring_free_k || sused_k_q != 9'd0);
+      assume (!sring_free_v || sused_v_q != 9'd0);
+`ifndef SHAPE
       // both ports take the same bursts
       assert (kburst_push == vburst_push);
       // a burst is reserved at the allocation pointer and only when it fits
@@ -202,9 +206,6 @@ module hh_kvf_plan_prove (
       if (item_push) assert (item[I_ROB_LSB+:ROB_ADDR_W] == alloc_q);
       // the planner's own count is exact
       assert (dut.rob_used_q == used_q);
-      // a ring hands back only slots it holds
-      assume (!sring_free_k || sused_k_q != 9'd0);
-      assume (!sring_free_v || sused_v_q != 9'd0);
       // a scale run of 1 to 32 beats is reserved with its page's item and first
       // burst, at the ring pointer, and only when it fits in both rings
       if (sreq_push) begin
@@ -220,7 +221,7 @@ module hh_kvf_plan_prove (
       // a page pushes a scale run exactly when its pass reads ring scales (FP4
       // or scale mode 2)
       if (data_item && pass_open_q) assert (sreq_push == pass_ring_q);
-`ifdef SHAPE
+`else
       // records pass the parse checks, and a page covers tokens first to last
       // of its own page
       if (kvf_rec_pop) begin
