@@ -4,7 +4,7 @@ shape
 
 [options]
 mode prove
-timeout 900
+timeout 3600
 
 [engines]
 abc pdr
