@@ -201,9 +201,9 @@ run on different seeds.
 | line and branch coverage from a random initial state, and the 200 cover points | 90 % | 99.8 % lines, 99.5 % branches, 200 points hit | `make coverage` |
 | formal proofs at small sizes | full proofs, a bounded one states its depth | every proof full (k-induction or PDR), and each cover task reaches its cases | `make formal` |
 | mutants | every row killed or proved, at most 2 waived | 81 rows: 61 killed, 18 proved equivalent (M24, M31, M39, M41, M42, M45, M55, M68, M72, M76 and M83 by eqy, M05, M25, M48, M50, M53, M58 and M64 by a miter from reset), 2 waived (M09, M15) | `make mutants` |
-| the first seed of every test of the list | no failure | 215 runs passed (85.0 CPU minutes) | `make test SEEDS_PER_TEST=1` |
+| the first seed of every test of the list | no failure | 221 runs passed (106.0 CPU minutes) | `make test SEEDS_PER_TEST=1` |
 | every test of the list on every listed seed | no failure | 351 runs passed (139.7 CPU minutes) | `make test` |
-| seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 601, on the RTL of release 1.4 (release 1.3: 137 tests on seed 501; release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 164 runs passed (45.5 CPU minutes) | `make soak SOAK_SEEDS=601` |
+| seed soak: every test of `dv/tests/soak.txt`, top-level and unit, on new seed 701, on this RTL (release 1.4: seed 601; release 1.3: 137 tests on seed 501; release 1.2: 109 tests on seed 303; release 1.1: 86 tests on seed 202; release 1.0: 71 tests on seed 201) | no failure | 164 runs passed (50.8 CPU minutes) | `make soak SOAK_SEEDS=701` |
 
 The fault-recovery limit is measured and held for a short next job only,
 because a merge or a long decode after a fault needs more than 2,000 cycles on
@@ -339,11 +339,11 @@ of its own.
   K and 24 V returns), not a minimum per drop.
 - In the gate-level runs, 8,076 register bits that synthesis turned into
   constants start known rather than at X (2,901 before the RoPE work).
-- CI meets its aim of half an hour on a quiet eight-core machine (25.4
-  minutes, CI below) but not on two cores: its 158 minutes of CPU time would
-  take well over an hour there (145 CPU minutes took 74 minutes for release
-  1.3), inside CI's limit of 120 minutes but with little room. Most of it is
-  `make test` (85 minutes of CPU time) and the mutant runs (26). No test
+- CI meets its aim of half an hour on an eight-core machine (29.1 minutes,
+  CI below) but not on two cores: its 180 minutes of CPU time would take
+  about 90 minutes there (145 CPU minutes took 74 minutes for release 1.3),
+  inside CI's limit of 120 minutes but with little room. Most of it is
+  `make test` (106 minutes of CPU time) and the mutant runs (26). No test
   was dropped.
 - The store of generated cases keys each case on the files that the case
   generator reads today (`dv/model`, `scripts`, `rtl/include` and
@@ -620,20 +620,21 @@ than -O1 for runs a fifth longer, and `make coverage` runs the 26 test and
 seed runs of `dv/coverage/README.rst`. `make formal` runs each task of a
 proof file on its own, longest first.
 
-In a clean clone with an empty HOME, `.ci/run` passed on this tree in 25.4
-minutes of wall time and 158 minutes of CPU time on the eight-core machine of
-our development, with no other heavy work on it (the apt packages were
-already installed).
+In a clean clone with an empty HOME, `.ci/run` passed on this tree in 29.1
+minutes of wall time and 180 minutes of CPU time on the eight-core machine of
+our development, with a proof run of ours beside it for its first ten
+minutes (the apt packages were already installed). The one commit after that
+run gives the planner's proof tasks a longer time limit.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint`, `make elab`, `make test-model` | 2.1 minutes | 1.7 minutes |
-| `make test` (215 runs) | 13.2 minutes | 85.0 minutes |
+| `make lint`, `make elab`, `make test-model` | 2.4 minutes | 1.8 minutes |
+| `make test` (221 runs) | 16.7 minutes | 106.1 minutes |
 | `make accuracy` | 2.0 minutes | 9.1 minutes |
-| coverage build, in the background | 3.4 minutes | 6.5 minutes |
-| `make coverage` (26 runs) | 1.9 minutes | 7.8 minutes |
-| `make formal`, in the background | 15.4 minutes | 21.4 minutes |
-| `make mutants` (79 rows) | 6.3 minutes | 26.3 minutes |
+| coverage build, in the background | 3.7 minutes | 6.6 minutes |
+| `make coverage` (26 runs) | 1.8 minutes | 7.9 minutes |
+| `make formal`, in the background | 19.1 minutes | 23.1 minutes |
+| `make mutants` (81 rows, 79 run) | 6.3 minutes | 25.5 minutes |
 
 The soft-cap and ALiBi work nearly doubled the CPU time of `make test` (62.9
 minutes for release 1.3) with 45 test rows, among them eight throughput runs,
