@@ -117,24 +117,22 @@ module hh_kvf_chk #(
   ));
 
   // BURST SHAPE
-  function automatic bit inside_4k(logic [47:0] addr, logic [7:0] len, int beat_bytes);
-    return ({20'd0, addr[11:0]} + (len + 1) * beat_bytes) <= 4096;
-  endfunction
-  function automatic bit inside_2k(logic [47:0] addr, logic [7:0] len);
-    return ({20'd0, addr[10:0]} + (len + 1) * 128) <= 2048;
+  function automatic bit inside_block(logic [47:0] addr, logic [7:0] len, int beat_bytes,
+                                      int block_bytes);
+    return int'(addr % block_bytes) + (len + 1) * beat_bytes <= block_bytes;
   endfunction
 
   a_k_ar_shape :
-  assert property (kvf_k_arvalid |-> kvf_k_araddr[6:0] == 0 && kvf_k_arlen < 16 && inside_2k(
-      kvf_k_araddr, kvf_k_arlen
+  assert property (kvf_k_arvalid |-> kvf_k_araddr[6:0] == 0 && kvf_k_arlen < 16 && inside_block(
+      kvf_k_araddr, kvf_k_arlen, 128, 2048
   ));
   a_v_ar_shape :
-  assert property (kvf_v_arvalid |-> kvf_v_araddr[6:0] == 0 && kvf_v_arlen < 16 && inside_2k(
-      kvf_v_araddr, kvf_v_arlen
+  assert property (kvf_v_arvalid |-> kvf_v_araddr[6:0] == 0 && kvf_v_arlen < 16 && inside_block(
+      kvf_v_araddr, kvf_v_arlen, 128, 2048
   ));
   a_m_ar_shape :
-  assert property (kvf_m_arvalid |-> kvf_m_araddr[4:0] == 0 && kvf_m_arlen < 8 && inside_4k(
-      kvf_m_araddr, kvf_m_arlen, 32
+  assert property (kvf_m_arvalid |-> kvf_m_araddr[4:0] == 0 && kvf_m_arlen < 8 && inside_block(
+      kvf_m_araddr, kvf_m_arlen, 32, 4096
   ));
   // Scale bursts are cut at every 256 bytes.
   a_m_ar_256 :

@@ -319,25 +319,18 @@ module hh_kvf_scale_chk #(
   // RING BANKS
   // A read beside a return to another bank, and one held back by a return to
   // its own bank while the prefetch has room, are cover points of hh_cover_chk.
+  // Every prefetch read and every stored return reaches the macro of its bank, as
+  // a read or a write of its row, so a bank's one port never serves both.
   logic [1:0] read_beside;
   logic [1:0] read_held;
 
-  always_comb begin
-    read_beside[0] = hh_kvf.u_scale.g_ring[0].read && hh_kvf.u_scale.g_ring[0].write;
-    read_beside[1] = hh_kvf.u_scale.g_ring[1].read && hh_kvf.u_scale.g_ring[1].write;
-    read_held[0] = hh_kvf.u_scale.g_ring[0].write && !hh_kvf.u_scale.g_ring[0].read
-        && hh_kvf.u_scale.g_ring[0].write_bank == hh_kvf.u_scale.g_ring[0].read_bank
-        && resident[0][read_slot[0]] && ({1'b0, hh_kvf.u_scale.g_ring[0].pf_count_q}
-        + {2'b00, hh_kvf.u_scale.g_ring[0].reading_q} < 3'd3);
-    read_held[1] = hh_kvf.u_scale.g_ring[1].write && !hh_kvf.u_scale.g_ring[1].read
-        && hh_kvf.u_scale.g_ring[1].write_bank == hh_kvf.u_scale.g_ring[1].read_bank
-        && resident[1][read_slot[1]] && ({1'b0, hh_kvf.u_scale.g_ring[1].pf_count_q}
-        + {2'b00, hh_kvf.u_scale.g_ring[1].reading_q} < 3'd3);
-  end
-
-  // Every prefetch read and every stored return reaches the macro of its bank, as
-  // a read or a write of its row, so a bank's one port never serves both.
   for (genvar r = 0; r < 2; r++) begin : g_ring_chk
+    assign read_beside[r] = hh_kvf.u_scale.g_ring[r].read && hh_kvf.u_scale.g_ring[r].write;
+    assign read_held[r] = hh_kvf.u_scale.g_ring[r].write && !hh_kvf.u_scale.g_ring[r].read
+        && hh_kvf.u_scale.g_ring[r].write_bank == hh_kvf.u_scale.g_ring[r].read_bank
+        && resident[r][read_slot[r]] && ({1'b0, hh_kvf.u_scale.g_ring[r].pf_count_q}
+        + {2'b00, hh_kvf.u_scale.g_ring[r].reading_q} < 3'd3);
+
     for (genvar b = 0; b < 4; b++) begin : g_bank_chk
       wire read_here = hh_kvf.u_scale.g_ring[r].read
           && hh_kvf.u_scale.g_ring[r].read_bank == b;
