@@ -540,8 +540,8 @@ README carries every row that is not yet covered.
      - ``perf_stream_p32``, ``perf_stream_p64``, ``perf_heads_p32`` and
        ``perf_heads_p64`` in ``make test``, the other throughput rows with a
        floor at the page sizes that ``make test`` leaves out in ``make
-       perf-pages``, and the 2 KB rule of
-       ``hh_kvf_chk`` in every test
+       perf-pages``, and the 2 KB rule of the K and V
+       port checkers in every test and in the gate-level runs
      - passes
    * - TP-2
      - FP4 NV decode with 64-token pages (d = 128) or 32- and 64-token pages

@@ -7,6 +7,7 @@ module hh_axi_rd_chk #(
     parameter int MAX_OUTSTANDING = 32,
     parameter bit ONE_BURST_PER_ID = 1'b1,
     parameter bit RREADY_ALWAYS = 1'b0,
+    parameter int BOUNDARY_BYTES = 4096,  // no burst crosses a multiple of it
     parameter string NAME = "K"
 ) (
     input logic              clk,
@@ -31,7 +32,7 @@ module hh_axi_rd_chk #(
 
   localparam int NUM_IDS = 2 ** ID_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam int PAGE_BYTES = 4096;
+  localparam int BOUNDARY_W = $clog2(BOUNDARY_BYTES);
 
   // RESET AND QUIET INTERVAL
   a_reset_idle :
@@ -60,10 +61,11 @@ module hh_axi_rd_chk #(
       arvalid |-> arburst == BURST_INCR && arsize == 3'(SIZE) && araddr[SIZE-1:0] == '0)
   else $error("%s: AR at %h not INCR, size %0d or aligned", NAME, araddr, SIZE);
 
-  a_ar_4k :
+  a_ar_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid |-> 32'(araddr[11:0]) + ((32'(arlen) + 1) << SIZE) <= PAGE_BYTES)
-  else $error("%s: AR at %h length %0d crosses 4 KB", NAME, araddr, arlen);
+      arvalid |-> 32'(araddr[BOUNDARY_W-1:0]) + ((32'(arlen) + 1) << SIZE) <= BOUNDARY_BYTES)
+  else $error("%s: AR at %h length %0d crosses a %0d-byte boundary", NAME, araddr, arlen,
+              BOUNDARY_BYTES);
 
   // R CHANNEL
   // Checks the memory model, which keeps running through the engine's reset.

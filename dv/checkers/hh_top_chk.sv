@@ -234,6 +234,7 @@ module hh_top_chk (
       .MAX_OUTSTANDING (KV_IDS),
       .ONE_BURST_PER_ID(1'b1),
       .RREADY_ALWAYS   (1'b0),
+      .BOUNDARY_BYTES  (2048),
       .NAME            ("K")
   ) u_k_chk (
       .clk    (clk),
@@ -264,6 +265,7 @@ module hh_top_chk (
       .MAX_OUTSTANDING (KV_IDS),
       .ONE_BURST_PER_ID(1'b1),
       .RREADY_ALWAYS   (1'b0),
+      .BOUNDARY_BYTES  (2048),
       .NAME            ("V")
   ) u_v_chk (
       .clk    (clk),

@@ -441,9 +441,6 @@ of its own.
   RREADY drops about 200 times on each port in that run, because beats that
   meet a bank conflict wait in the six-entry write queue, which costs about
   0.4 % of the cycles.
-- The 2 KB rule of K and V bursts is asserted by `hh_kvf_chk`, which is
-  bound to the RTL, and not by the port checkers, so the gate-level runs do
-  not check it on the netlist.
 - The check that a job presents no read more than 24 cycles after its read
   error, the interface's bound, charges neither per-token and block-scale
   reads nor merge jobs. The longest lag seen is 8 cycles. A block-table read
